@@ -1,25 +1,22 @@
 #!/usr/bin/env bash
-# Regression runner: builds and runs the tests of dv/tests.list
+# Regression runner for the tests of dv/tests.list
 set -u -o pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
 build_dir=build
 jobs=$(nproc)
-parallel=2
 run_timeout=1500
 selected=()
-skip_slow=0
 while [ $# -gt 0 ]; do
   case "$1" in
     --build-dir) build_dir=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
-    --parallel) parallel=$2; shift 2 ;;
     --timeout) run_timeout=$2; shift 2 ;;
-    --skip-slow) skip_slow=1; shift ;;
     *) selected+=("$1"); shift ;;
   esac
 done
 case "$build_dir" in /*) ;; *) build_dir="$repo/$build_dir" ;; esac
+command -v /usr/bin/time >/dev/null || { echo "missing tool: /usr/bin/time"; exit 1; }
 
 trim() { local s="$1"; s="${s#"${s%%[![:space:]]*}"}"; printf '%s' "${s%"${s##*[![:space:]]}"}"; }
 
@@ -33,10 +30,6 @@ while IFS= read -r line; do
     keep=0
     for s in "${selected[@]}"; do [ "$s" = "$name" ] && keep=1; done
     [ $keep = 1 ] || continue
-  fi
-  if [ $skip_slow = 1 ] && grep -qx "$name" "$repo/dv/slow_tests.list"; then
-    echo "left out of this run: $name (dv/slow_tests.list)"
-    continue
   fi
   names+=("$name"); builds+=("$build"); dirs+=("$dir")
   args+=("$(trim "${plus:-}")"); posts+=("$(trim "${post:-}")")
@@ -54,39 +47,53 @@ done
 
 known=" $(grep -v '^#' "$repo/dv/known_failures.list" | tr '\n' ' ') "
 
-# Build each testbench once per build, a few builds at a time
+
+# Share object files between testbench builds of one run when ccache is there
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR="$build_dir/ccache" CCACHE_BASEDIR="$build_dir"
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
+# Build one testbench, each unique module of hier.vlt compiled once.
+# Initialisation code is compiled without optimisation, the cycle code at -O1.
 build_tb() {
-  local build=$1 dir=$2 top obj log
+  local build=$1 dir=$2 top obj log rc
   top=tb_$(basename "$dir")
   obj="$build_dir/$build/$top"
   log="$obj.build.log"
   mkdir -p "$obj"
   echo "building $top for the $build build"
-  (cd "$repo" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  (cd "$repo" && /usr/bin/time -f '%e %M' -o "$obj.build.time" \
+      verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j "$build_jobs" \
+      --hierarchical dv/verilator/hier.vlt \
       --top-module "$top" -Mdir "$obj" -o "V$top" \
       +incdir+dv/model +incdir+dv/channel +incdir+dv/top +incdir+"$dir" \
       -f "rtl/msl_$build.f" \
       $(ls dv/sva/*.sv 2>/dev/null) $(ls "$dir"/*.sv) \
       $(ls dv/model/*.c dv/channel/*.c "$dir"/*.c 2>/dev/null) \
-      -CFLAGS "-O2 -I$repo/dv/model -I$repo/dv/channel -I$repo/sw/include" \
-      -LDFLAGS "-lm") >"$log" 2>&1
-  local rc=$?
-  if [ $rc = 0 ]; then echo "built $top for the $build build"; else
-    echo "build of $top ($build) failed, see $log"; tail -30 "$log"; fi
-  echo $rc >"$obj.build.rc"
+      -CFLAGS "-I$repo/dv/model -I$repo/dv/channel -I$repo/sw/include" \
+      -LDFLAGS "-lm" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1") >"$log" 2>&1
+  rc=$?
+  if [ $rc = 0 ]; then
+    echo "built $top for the $build build in $(tail -n1 "$obj.build.time" | cut -d' ' -f1) s"
+  else
+    echo "build of $top ($build) failed, see $log"; tail -30 "$log"
+  fi
+  return $rc
 }
 
+# Run one test and print its verdict
 run_one() {
-  local i=$1 name=${names[$1]} build=${builds[$1]} dir=${dirs[$1]} top run log
+  local i=$1 name=${names[$1]} build=${builds[$1]} dir=${dirs[$1]} top run log rc verdict
   top=tb_$(basename "$dir")
   run="$build_dir/$build/run/$name"
   log="$run/sim.log"
   rm -rf "$run"; mkdir -p "$run"
-  (cd "$run" && REPO="$repo" timeout "$run_timeout" \
+  (cd "$run" && REPO="$repo" /usr/bin/time -f '%e %M' -o "$run/run.time" timeout "$run_timeout" \
       "$build_dir/$build/$top/V$top" +verilator+rand+reset+2 ${args[$i]} >sim.log 2>&1)
-  local rc=$?
-  local verdict=FAIL
+  rc=$?
+  verdict=FAIL
   if [ $rc = 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
     verdict=PASS
     if [ -n "${posts[$i]}" ]; then
@@ -94,58 +101,85 @@ run_one() {
     fi
   fi
   [ $rc = 124 ] && echo "timeout after $run_timeout s" >>"$log"
-  echo "$verdict $name"
+  echo "$verdict $name ($(tail -n1 "$run/run.time" 2>/dev/null | cut -d' ' -f1) s)"
 }
 
-export -f run_one
+# Build a testbench, then run its tests one after another
+run_group() {
+  local key=$1 i
+  local build=${key%%:*} dir=${key#*:}
+  if build_tb "$build" "$dir"; then
+    for i in ${members[$key]}; do
+      echo "running ${names[$i]}"
+      run_one "$i" >"$results.$i"
+      cat "$results.$i"
+    done
+  else
+    for i in ${members[$key]}; do echo "FAIL ${names[$i]} (build)" | tee "$results.$i"; done
+  fi
+}
 
-builds_at_once=$(( jobs >= 8 ? 4 : (jobs >= 4 ? 2 : 1) ))
-build_jobs=$(( jobs / builds_at_once ))
-declare -A queued
-running=0
+# Group the tests by testbench build, the top level and the widest builds first
+declare -A members
+keys=()
 for i in "${!names[@]}"; do
   key="${builds[$i]}:${dirs[$i]}"
-  [ -n "${queued[$key]:-}" ] && continue
-  queued[$key]=1
-  build_tb "${builds[$i]}" "${dirs[$i]}" &
-  running=$((running + 1))
-  if [ $running -ge $builds_at_once ]; then wait -n; running=$((running - 1)); fi
+  [ -z "${members[$key]:-}" ] && keys+=("$key")
+  members[$key]="${members[$key]:-} $i"
 done
-wait
-status=()
-for i in "${!names[@]}"; do
-  obj="$build_dir/${builds[$i]}/tb_$(basename "${dirs[$i]}")"
-  status[$i]=$(cat "$obj.build.rc" 2>/dev/null || echo 1)
-done
+weight() {
+  local w=0
+  case "$1" in large:*) w=4 ;; small:*) w=2 ;; esac
+  case "$1" in *:dv/top) w=$((w + 8)) ;; *:dv/units/cdc*|*:dv/units/fft|*:dv/units/equalizer) w=$((w + 1)) ;; esac
+  echo "$w $1"
+}
+mapfile -t keys < <(for k in "${keys[@]}"; do weight "$k"; done | sort -s -k1,1nr | cut -d' ' -f2-)
 
-# Run, a few at a time
-pass=0; fail=0; xfail=0; xpass=0
-results=$(mktemp)
+# Two compile jobs per testbench build and at least two builds side by side, or
+# every job on one build when it is alone
+slots=$(( jobs / 2 > 2 ? jobs / 2 : 2 ))
+[ ${#keys[@]} -lt $slots ] && slots=${#keys[@]}
+build_jobs=$(( jobs / slots > 1 ? jobs / slots : 1 ))
+
+results=$(mktemp -d)/result
+start=$(date +%s)
+echo "${#names[@]} tests in ${#keys[@]} testbench builds, $slots at a time with $build_jobs compile jobs each"
 running=0
-for i in "${!names[@]}"; do
-  if [ "${status[$i]}" != 0 ]; then
-    echo "FAIL ${names[$i]} (build)" >>"$results"
-    echo "FAIL ${names[$i]} (build)"
-    continue
-  fi
-  echo "running ${names[$i]}"
-  (r=$(run_one "$i"); echo "$r" >>"$results"; echo "$r") &
+for key in "${keys[@]}"; do
+  run_group "$key" &
   running=$((running + 1))
-  if [ $running -ge "$parallel" ]; then wait -n; running=$((running - 1)); fi
+  if [ $running -ge $slots ]; then wait -n; running=$((running - 1)); fi
 done
 wait
 
-while read -r verdict name _; do
-  if [[ "$known" == *" $name "* ]]; then
+# Report build cost and verdicts
+echo "== testbench builds (wall time s, peak memory MB)"
+for key in "${keys[@]}"; do
+  build=${key%%:*}; top=tb_$(basename "${key#*:}")
+  t="$build_dir/$build/$top.build.time"
+  if [ -s "$t" ]; then
+    read -r secs kb < <(tail -n1 "$t")
+    printf '%-8s %-16s %8s %8d\n' "$build" "$top" "$secs" $((kb / 1024))
+  else
+    printf '%-8s %-16s %8s\n' "$build" "$top" "no time"
+  fi
+done
+pass=0; fail=0; xfail=0; xpass=0
+echo "== verdicts"
+for i in "${!names[@]}"; do
+  line=$(cat "$results.$i" 2>/dev/null || echo "FAIL ${names[$i]} (no verdict)")
+  echo "$line"
+  verdict=${line%% *}
+  if [[ "$known" == *" ${names[$i]} "* ]]; then
     if [ "$verdict" = PASS ]; then xpass=$((xpass + 1)); pass=$((pass + 1)); else xfail=$((xfail + 1)); fi
   elif [ "$verdict" = PASS ]; then
     pass=$((pass + 1))
   else
     fail=$((fail + 1))
   fi
-done <"$results"
-rm -f "$results"
+done
+rm -rf "$(dirname "$results")"
 
 echo "known failures that failed: $xfail, known failures that passed: $xpass"
-echo "$pass passed, $fail failed"
+echo "$pass passed, $fail failed in $(( $(date +%s) - start )) s"
 [ $fail = 0 ]

@@ -12,6 +12,11 @@ module msl_cdc_sva (
     sel_line
 );
 
+  // Hold every check until a reset has been seen, because flops start random
+  bit seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
+  wire checks_off = !rst_n || !seen_reset;
+
   parameter int LATENCY = 59;
   parameter int TED_LAT = 41;
   parameter int SEL_DELAY = 26;
@@ -48,39 +53,39 @@ module msl_cdc_sva (
 
   // Tags leave unchanged after L_CDC cycles
   a_tag_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     since_reset >= LATENCY |-> cdc_tag == $past(tim_tag, LATENCY));
 
   // Detector valid follows the tag of its block
   a_ted_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     since_reset >= TED_LAT |-> cdc_ted_valid == $past(tim_tag[TAG_VALID], TED_LAT));
 
   // The bank changes only for a block that carried TAG_PRE
   a_bank_change :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     since_reset >= BANK_LAT && cdc_bank_active != $past(cdc_bank_active)
       |-> $past(tim_tag[TAG_PRE], BANK_LAT));
 
   // A TAG_PRE block uses the staged select
   a_bank_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     since_reset >= BANK_LAT && $past(tim_tag[TAG_PRE], BANK_LAT)
       |-> cdc_bank_active == $past(cfg_bank, BANK_LAT));
 
   // The broadcast select and the reported bank stay in step
   a_bank_broadcast :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     since_reset >= 1 |-> cdc_bank_active == $past(sel_line[SEL_DELAY-1]));
 
   // Control outputs are never unknown
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     !$isunknown({cdc_tag, cdc_ted_valid, cdc_bank_active, bank_sel_s1}));
 
   // Swaps are seen
   c_swap :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
     since_reset >= BANK_LAT && cdc_bank_active != $past(cdc_bank_active));
 
 endmodule

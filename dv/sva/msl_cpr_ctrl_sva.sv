@@ -8,10 +8,15 @@ module msl_cpr_ctrl_sva (
     input logic [2:0] active_size
 );
 
+  // Hold every check until a reset has been seen, because flops start random
+  bit seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
+  wire checks_off = !rst_n || !seen_reset;
+
 
   // The active setting changes only with a commit block
   a_setting_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) (active_format != $past(
+  assert property (@(posedge clk) disable iff (checks_off) (active_format != $past(
       active_format
   ) || active_size != $past(
       active_size

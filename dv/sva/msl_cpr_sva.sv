@@ -9,6 +9,11 @@ module msl_cpr_sva (
     input logic cpr_evm_valid
 );
 
+  // Hold every check until a reset has been seen, because flops start random
+  bit seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
+  wire checks_off = !rst_n || !seen_reset;
+
   `include "msl_cfg.vh"
   `include "msl_defs.vh"
 
@@ -24,23 +29,23 @@ module msl_cpr_sva (
 
   // Tags leave unchanged after the stated latencies
   a_tag_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) since_reset > L_CPR |-> cpr_tag == $past(
+  assert property (@(posedge clk) disable iff (checks_off) since_reset > L_CPR |-> cpr_tag == $past(
       frq_tag, L_CPR
   ));
   a_err_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       since_reset > L_CPR_ERR |-> cpr_err_valid == $past(
       frq_tag[TAG_VALID], L_CPR_ERR
   ));
   a_evm_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       since_reset > EVM_LATENCY |-> cpr_evm_valid == $past(
       frq_tag[TAG_VALID], EVM_LATENCY
   ));
 
   // Control outputs are never unknown
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(
       {cpr_tag, cpr_err_valid, cpr_evm_valid}
   ));
 

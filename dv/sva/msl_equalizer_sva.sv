@@ -21,6 +21,11 @@ module msl_equalizer_sva #(
     input logic [W_TAG_BUS-1:0] eq_tag
 );
 
+  // Hold every check until a reset has been seen, because flops start random
+  bit seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
+  wire checks_off = !rst_n || !seen_reset;
+
   localparam int LANE_LATENCY = 3 + $clog2(2 * TAPS);
 
   int unsigned cycles_out_of_reset;
@@ -39,7 +44,7 @@ module msl_equalizer_sva #(
 
   // Taps change only when an update, start or swap is applied
   a_taps_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (checks_off) $changed(
       eq_taps
   ) |-> $past(
       upd_apply || seq_eq_init || seq_eq_swap
@@ -51,24 +56,24 @@ module msl_equalizer_sva #(
 
   // Control inputs are known out of reset
   a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(
       {seq_eq_init, seq_eq_swap, seq_eq_mode, cpr_err_valid, reg_eq_snap}
   ));
 
   // Tag travels unchanged with its block
   a_tag_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (cycles_out_of_reset >= LATENCY) |-> (eq_tag == $past(
       cdc_tag, LATENCY
   )));
 
   // Start and swap pulses are exercised
   c_init :
-  cover property (@(posedge clk) disable iff (!rst_n) seq_eq_init);
+  cover property (@(posedge clk) disable iff (checks_off) seq_eq_init);
   c_swap :
-  cover property (@(posedge clk) disable iff (!rst_n) seq_eq_swap);
+  cover property (@(posedge clk) disable iff (checks_off) seq_eq_swap);
   c_update :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_apply);
+  cover property (@(posedge clk) disable iff (checks_off) upd_apply);
 
 endmodule
 

@@ -11,6 +11,11 @@ module msl_freq_sva (
     input logic [23:0] frq_theta
 );
 
+  // Hold every check until a reset has been seen, because flops start random
+  bit seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
+  wire checks_off = !rst_n || !seen_reset;
+
   `include "msl_cfg.vh"
   `include "msl_defs.vh"
 
@@ -23,13 +28,13 @@ module msl_freq_sva (
 
   // Tags leave unchanged after L_FRQ cycles
   a_tag_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) since_reset > L_FRQ |-> frq_tag == $past(
+  assert property (@(posedge clk) disable iff (checks_off) since_reset > L_FRQ |-> frq_tag == $past(
       eq_tag, L_FRQ
   ));
 
   // The NCO phase advances by P symbols of the applied word every cycle
   a_phase_continuous :
-  assert property (@(posedge clk) disable iff (!rst_n) since_reset > 1 |-> frq_theta == 24'($past(
+  assert property (@(posedge clk) disable iff (checks_off) since_reset > 1 |-> frq_theta == 24'($past(
       frq_theta
   ) + ($past(
       frq_word_applied
@@ -39,7 +44,7 @@ module msl_freq_sva (
 
   // The word stays inside +-0.125 turn per symbol
   a_word_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ($signed(
+  assert property (@(posedge clk) disable iff (checks_off) ($signed(
       frq_word
   ) >= -24'sd2097152) && ($signed(
       frq_word
@@ -47,7 +52,7 @@ module msl_freq_sva (
 
   // HOLD freezes the word
   a_hold_freezes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (frq_mode != FRQ_MODE_COARSE && frq_mode != FRQ_MODE_TRACK) |=> $stable(
       frq_word
   ));

@@ -15,29 +15,34 @@ module msl_regs_sva #(
     input logic [W_CFG-1:0] stg_cfg
 );
 
+  // Hold every check until a reset has been seen, because flops start random
+  bit seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
+  wire checks_off = !rst_n || !seen_reset;
+
   // Commit atomicity: the staging set changes only on a stage event
   a_staging_atomic :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       !seq_stage |=> $stable(stg_cfg));
 
   // Staging copies the whole shadow set
   a_staging_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       seq_stage |=> stg_cfg == $past(shd_cfg));
 
   // Shadows are locked while a commit is pending
   a_shadow_locked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       seq_pending |=> $stable(shd_cfg));
 
   // No bank write while bank writes are refused
   a_bank_locked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       cd_locked |=> !cd_wr_en_q);
 
   // Isolation blocks every register change from the bus
   a_iso_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       core_iso && !seq_stage |=> $stable(shd_cfg));
 
 endmodule

@@ -22,37 +22,42 @@ module msl_seq_sva #(
     input logic [W_TAG-1:0] seq_tag
 );
 
+  // Hold every check until a reset has been seen, because flops start random
+  bit seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
+  wire checks_off = !rst_n || !seen_reset;
+
   // Every timed step ends within its timeout plus one cycle
   a_step_progress :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       timed_step && step_cnt_q >= timeout |=> step_cnt_q == '0);
 
   // The step counter only counts up or restarts
   a_step_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ##1 step_cnt_q == '0 || step_cnt_q == $past(step_cnt_q) + 1'b1 || &step_cnt_q);
 
   // One commit at a time
   a_commit_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       $onehot0({pend_q, staged_q, travel_q}));
 
   // Staging only from a pending commit or apply-now
   a_stage_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       stage |-> (dp_hit && pend_q) || (apply_ok && !pend_q && !staged_q && !travel_q));
 
   // The commit tag follows the pre-commit tag
   a_pre_then_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       pre_q |=> commit_q);
   a_commit_after_pre :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ##1 commit_q |-> $past(pre_q));
 
   // Outputs are known
   a_tag_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(seq_tag));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(seq_tag));
 
 endmodule
 
