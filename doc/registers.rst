@@ -190,7 +190,7 @@ Address map
      - ``MON_SLIP``
      - RO
      - 0
-     - Cycle slips corrected
+     - Quadrant corrections of the frame unit, X and Y together
    * - 0x0B0
      - ``MON_ALIGN``
      - RO

@@ -308,7 +308,7 @@ and saturate at 2^32-1.
    * - ``MON_DROP``
      - 1 when ``dmp_drop`` is high
    * - ``MON_SLIP``
-     - 1 when ``frm_slip`` is high
+     - ``frm_slip_count``
    * - ``MON_PILOT_ERR``
      - ``frm_pilot_err`` when ``frm_pilot_valid`` is high
    * - ``MON_PILOT_CNT``
@@ -317,7 +317,7 @@ and saturate at 2^32-1.
      - 1 per sequencer event, counted one cycle after the event cycle
 
 ``IRQ_STATUS.SLIP``, ``DROP`` and ``ADC_SAT`` are set by the same registered
-inputs.
+inputs, ``SLIP`` when ``frm_slip_count`` is not zero.
 
 The EVM accumulators sum ``cpr_evm_err_x``, ``cpr_evm_err_y``,
 ``cpr_evm_ref_x`` and ``cpr_evm_ref_y`` as unsigned 32-bit numbers over

@@ -205,14 +205,17 @@ A block in track mode clears the record. With ``frm_found`` the unit drives:
    * - ``frm_offset``
      - Lane of X sync symbol 0, ``(l - 63) mod P``
    * - ``frm_sf_bidx``
-     - Tag block index (``TAG_BIDX``) of the block that held X sync symbol 0
+     - Blocks from the block that held X sync symbol 0 to the block that
+       completed the hit (0 to 2)
    * - ``frm_swap``
      - 1 for a swap hit
 
 These three outputs hold their value until the next ``frm_found``. To align
-the stream, you must move the data so that lane ``frm_offset`` of block
-``frm_sf_bidx`` becomes lane 0 of a block with index 0, and exchange the
-equalizer outputs when ``frm_swap`` is 1. The sequencer is expected to leave
+the stream, you must move the data so that lane ``frm_offset`` of the block
+``frm_sf_bidx`` blocks before the completing block becomes lane 0 of a block
+with index 0, and exchange the equalizer outputs when ``frm_swap`` is 1. The
+sequencer computes the new block index from this count (see the control
+unit's alignment rule). The sequencer is expected to leave
 search mode at ``frm_found``.
 
 Lock and loss of frame
@@ -286,11 +289,20 @@ Every symbol of sub-block ``k`` leaves the unit multiplied by ``j^(-c_k)``:
 Negation saturates, so -(-512) gives 511. Blocks without ``TAG_ALIGNED``
 leave unrotated and do not change ``c``.
 
-``frm_slip`` is asserted with an output block when ``c`` changed for at least
-one sub-block of that block (X or Y, compared with the sub-block before), and
-only if ``frm_locked`` was high in the previous cycle. The first correction
-after alignment sets the initial quadrant, happens before the sync check and
-is therefore not counted. Two slips inside one block give one pulse.
+``frm_slip_count`` goes out with every block and holds the number of
+corrections in it. A correction is a sub-block whose ``c_k`` differs from the
+state of the sub-block before it, and X and Y are counted separately, so the
+count is at most 2 SB with SB = P/32 sub-blocks per block. The count is
+zero unless ``frm_locked`` was high in the previous cycle. The first
+correction after alignment sets the initial quadrant, happens before the sync
+check and is therefore not counted.
+
+The count follows the vote, which sees only the net rotation between pilots.
+A change of ``c`` by two quadrants is one correction. Two slips between the
+same two pilots give one correction, or none when they cancel, and slips in
+neighbouring pilot periods can also end in one correction. Slips with at least
+one pilot period without a slip between them are counted one by one, also
+when they fall into one block.
 
 ``frm_pilot_err`` is the number of pilot bit errors in the output block after
 correction, summed over the pilots of both polarizations. For a pilot with
@@ -336,6 +348,9 @@ grow by two samples. ``frm_align_dir`` holds its value until the next step.
 Ports
 -----
 
+The slip count is ``W_SLIP`` = clog2(2 SB + 1) bits wide, which is 2, 3 and 4
+bits at P = 32, 64 and 128.
+
 .. list-table::
    :header-rows: 1
 
@@ -374,7 +389,7 @@ Ports
    * - ``frm_sf_bidx``
      - out
      - ``W_BIDX``
-     - Block index of the block holding X sync symbol 0
+     - Blocks back to the block holding X sync symbol 0
    * - ``frm_swap``
      - out
      - 1
@@ -387,10 +402,10 @@ Ports
      - out
      - 1
      - Pulse, loss of frame
-   * - ``frm_slip``
+   * - ``frm_slip_count``
      - out
-     - 1
-     - Pulse with an output block that had a quadrant correction
+     - ``W_SLIP``
+     - Quadrant corrections in the output block, X and Y together
    * - ``frm_align_step``, ``frm_align_dir``
      - out
      - 1
@@ -405,10 +420,11 @@ Timing
 
 Let ``t`` be the cycle in which a block is on ``cpr_x``/``cpr_y``. The block
 leaves on ``frm_x``/``frm_y`` in cycle ``t + 5``, together with its
-``frm_slip``, ``frm_pilot_err`` and ``frm_pilot_valid``. Results of the sync
-correlator for the words ending in that block (``frm_found``, the sync check
-and therefore ``frm_locked`` and ``frm_lost``) appear in cycle ``t + 5``. The
-alignment step for a superframe appears in cycle ``t + 5`` of its last block.
+``frm_slip_count``, ``frm_pilot_err`` and ``frm_pilot_valid``. Results of the
+sync correlator for the words ending in that block (``frm_found``, the sync
+check and therefore ``frm_locked`` and ``frm_lost``) appear in cycle
+``t + 5``. The alignment step for a superframe appears in cycle ``t + 5`` of
+its last block.
 The latency includes one block of look-ahead, because the last sub-block of a
 block needs the first pilot of the next block for its vote.
 

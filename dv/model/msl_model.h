@@ -112,6 +112,7 @@ typedef struct {
   int fmt_support;
   int w_lane;
   int w_tdly;
+  int w_slip;
   int llr_slots;
 } msl_geom_t;
 
@@ -136,6 +137,7 @@ static inline int msl_geom_init(msl_geom_t *geom, int p) {
   geom->fmt_support = (p == 64) ? 0x7 : 0xf;
   geom->w_lane = msl_clog2(p);
   geom->w_tdly = msl_clog2(2 * p) + 2;
+  geom->w_slip = msl_clog2(2 * (p / MSL_SUB_LEN) + 1);
   geom->llr_slots = (p == 64) ? 5 : 6;
   return 0;
 }
@@ -597,7 +599,7 @@ typedef struct {
   int frm_swap;
   int frm_locked;
   int frm_lost;
-  int frm_slip;
+  int frm_slip_count;
   int frm_align_step;
   int frm_align_dir;
   int frm_pilot_err;
@@ -682,7 +684,7 @@ typedef struct {
   int frm_swap;
   int frm_locked;
   int frm_lost;
-  int frm_slip;
+  int frm_slip_count;
   int frm_align_step;
   int frm_align_dir;
   int frm_pilot_err;

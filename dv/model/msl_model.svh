@@ -67,7 +67,7 @@ import "DPI-C" function void msl_frame_model_step(
     input chandle h, input int rst_n, input int cpr_x[], input int cpr_y[], input int cpr_tag,
     input int seq_frm_search, input int reg_frm_loss_n, output int frm_x[], output int frm_y[],
     output int frm_tag, output int frm_found, output int frm_offset, output int frm_sf_bidx,
-    output int frm_swap, output int frm_locked, output int frm_lost, output int frm_slip,
+    output int frm_swap, output int frm_locked, output int frm_lost, output int frm_slip_count,
     output int frm_align_step, output int frm_align_dir, output int frm_pilot_err,
     output int frm_pilot_valid);
 
@@ -89,7 +89,7 @@ import "DPI-C" function void msl_ctrl_model_step(
     input int cpr_evm_ref_x, input int cpr_evm_ref_y, input int cpr_evm_valid,
     input int cpr_phase_x, input int cpr_phase_y, input int frm_found, input int frm_offset,
     input int frm_sf_bidx, input int frm_swap, input int frm_locked, input int frm_lost,
-    input int frm_slip, input int frm_align_step, input int frm_align_dir,
+    input int frm_slip_count, input int frm_align_step, input int frm_align_dir,
     input int frm_pilot_err, input int frm_pilot_valid, input int dmp_drop,
     output int prdata, output int pready, output int pslverr, output int irq,
     output bit [743:0] reg_stg_cfg, output int seq_ing_apply, output int seq_tim_apply,

@@ -938,7 +938,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
       for (k = 0; k < 4; k++)
         if ((model->mon_sat >> k) & 1) c[MON_SAT0 + k] = sat_add32(c[MON_SAT0 + k], 1);
       if (model->mon_drop) c[MON_DROP] = sat_add32(c[MON_DROP], 1);
-      if (model->mon_slip) c[MON_SLIP] = sat_add32(c[MON_SLIP], 1);
+      c[MON_SLIP] = sat_add32(c[MON_SLIP], (uint32_t)model->mon_slip);
       if (model->mon_pilot_valid) {
         c[MON_PILOT_ERR] = sat_add32(c[MON_PILOT_ERR], (uint32_t)model->mon_pilot_err);
         c[MON_PILOT_CNT] = sat_add32(c[MON_PILOT_CNT], 1);
@@ -976,7 +976,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
   /* Register the monitor inputs */
   model->mon_sat = in->ing_sat & 0xf;
   model->mon_drop = in->dmp_drop & 1;
-  model->mon_slip = in->frm_slip & 1;
+  model->mon_slip = in->frm_slip_count & ((1 << model->geom.w_slip) - 1);
   model->mon_pilot_err = in->frm_pilot_err;
   model->mon_pilot_valid = in->frm_pilot_valid & 1;
   model->mon_evm[0] = in->cpr_evm_err_x;
@@ -1023,7 +1023,7 @@ void msl_ctrl_model_step(
     int tim_range_err, int tim_status, int cdc_bank_active, int eq_tap_rdata, int frq_est,
     int cpr_evm_err_x, int cpr_evm_err_y, int cpr_evm_ref_x, int cpr_evm_ref_y, int cpr_evm_valid,
     int cpr_phase_x, int cpr_phase_y, int frm_found, int frm_offset, int frm_sf_bidx, int frm_swap,
-    int frm_locked, int frm_lost, int frm_slip, int frm_align_step, int frm_align_dir,
+    int frm_locked, int frm_lost, int frm_slip_count, int frm_align_step, int frm_align_dir,
     int frm_pilot_err, int frm_pilot_valid, int dmp_drop, int *prdata, int *pready, int *pslverr,
     int *irq, svBitVecVal *reg_stg_cfg, int *seq_ing_apply, int *seq_tim_apply, int *seq_tag,
     int *seq_tim_loop_en, int *seq_delay_adj, int *seq_delay_adj_en, int *reg_tim_delay,
@@ -1067,7 +1067,7 @@ void msl_ctrl_model_step(
   in.frm_swap = frm_swap;
   in.frm_locked = frm_locked;
   in.frm_lost = frm_lost;
-  in.frm_slip = frm_slip;
+  in.frm_slip_count = frm_slip_count;
   in.frm_align_step = frm_align_step;
   in.frm_align_dir = frm_align_dir;
   in.frm_pilot_err = frm_pilot_err;

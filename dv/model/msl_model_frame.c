@@ -279,7 +279,7 @@ static void frame_decide(msl_frame_model_t *model, const frm_block_t *next,
       int blocks_back = (start >= 0) ? 0 : (-start + p - 1) / p;
       res->frm_found = 1;
       model->found_offset = ((start % p) + p) % p;
-      model->found_bidx = tag_bidx(model->hist[2 - blocks_back].tag);
+      model->found_bidx = blocks_back;
       model->found_swap = hit == 2;
       model->countdown = bps - 1;
     } else if (hit) {
@@ -311,7 +311,7 @@ static void frame_decide(msl_frame_model_t *model, const frm_block_t *next,
 
   /* Pilot votes and quadrant correction */
   if (aligned) {
-    int changed = 0;
+    int corrections = 0;
     int errors = 0;
     for (pol = 0; pol < 2; pol++) {
       int quad[MSL_P_MAX / MSL_SUB_LEN + 2];
@@ -341,7 +341,7 @@ static void frame_decide(msl_frame_model_t *model, const frm_block_t *next,
           c = a_k;
         else if (p_prev && p_next && a_prev == a_next)
           c = a_prev;
-        if (c != model->corr[pol]) changed = 1;
+        if (c != model->corr[pol]) corrections++;
         model->corr[pol] = c;
 
         for (lane = MSL_SUB_LEN * j; lane < MSL_SUB_LEN * (j + 1); lane++)
@@ -351,7 +351,7 @@ static void frame_decide(msl_frame_model_t *model, const frm_block_t *next,
         errors += (d == 0) ? 0 : (d == 2) ? 2 : 1;
       }
     }
-    res->frm_slip = changed && locked_before;
+    res->frm_slip_count = locked_before ? corrections : 0;
     res->frm_pilot_err = errors;
     res->frm_pilot_valid = 1;
   }
@@ -455,8 +455,8 @@ void msl_frame_model_step(void *handle, int rst_n, const svOpenArrayHandle cpr_x
                           int reg_frm_loss_n, const svOpenArrayHandle frm_x,
                           const svOpenArrayHandle frm_y, int *frm_tag, int *frm_found,
                           int *frm_offset, int *frm_sf_bidx, int *frm_swap, int *frm_locked,
-                          int *frm_lost, int *frm_slip, int *frm_align_step, int *frm_align_dir,
-                          int *frm_pilot_err, int *frm_pilot_valid) {
+                          int *frm_lost, int *frm_slip_count, int *frm_align_step,
+                          int *frm_align_dir, int *frm_pilot_err, int *frm_pilot_valid) {
   msl_frame_model_t *model = (msl_frame_model_t *)handle;
   msl_frame_in_t in;
   msl_frame_out_t out;
@@ -478,7 +478,7 @@ void msl_frame_model_step(void *handle, int rst_n, const svOpenArrayHandle cpr_x
   *frm_swap = out.frm_swap;
   *frm_locked = out.frm_locked;
   *frm_lost = out.frm_lost;
-  *frm_slip = out.frm_slip;
+  *frm_slip_count = out.frm_slip_count;
   *frm_align_step = out.frm_align_step;
   *frm_align_dir = out.frm_align_dir;
   *frm_pilot_err = out.frm_pilot_err;

@@ -182,7 +182,7 @@ void msl_rx_step(msl_rx_model_t *model, const msl_rx_in_t *in, msl_rx_out_t *out
     c->frm_swap = now->frame.frm_swap;
     c->frm_locked = now->frame.frm_locked;
     c->frm_lost = now->frame.frm_lost;
-    c->frm_slip = now->frame.frm_slip;
+    c->frm_slip_count = now->frame.frm_slip_count;
     c->frm_align_step = now->frame.frm_align_step;
     c->frm_align_dir = now->frame.frm_align_dir;
     c->frm_pilot_err = now->frame.frm_pilot_err;
@@ -467,7 +467,7 @@ int msl_rx_probe_field(const msl_rx_model_t *model, int field, int *values) {
       values[n++] = bits_of(now->frame.frm_swap, 1);
       values[n++] = bits_of(now->frame.frm_locked, 1);
       values[n++] = bits_of(now->frame.frm_lost, 1);
-      values[n++] = bits_of(now->frame.frm_slip, 1);
+      values[n++] = bits_of(now->frame.frm_slip_count, g->w_slip);
       values[n++] = bits_of(now->frame.frm_align_step, 1);
       values[n++] = bits_of(now->frame.frm_align_dir, 1);
       values[n++] = bits_of(now->frame.frm_pilot_err, 8);

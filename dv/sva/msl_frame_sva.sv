@@ -3,7 +3,9 @@
 module msl_frame_sva #(
     parameter int W_TAG = 14,
     parameter int L_FRM = 5,
-    parameter int TAG_ALIGNED = 5
+    parameter int TAG_ALIGNED = 5,
+    parameter int SUB_BLOCKS = 1,
+    parameter int W_SLIP = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,14 +14,19 @@ module msl_frame_sva #(
     input logic [W_TAG-1:0] tag_s3,
     input logic [1:0] turn_x_state,
     input logic [1:0] turn_y_state,
-    input logic slip_s4,
+    input logic [W_SLIP-1:0] slip_count_s4,
     input logic frm_found,
     input logic frm_locked,
     input logic frm_lost,
-    input logic frm_slip,
+    input logic [W_SLIP-1:0] frm_slip_count,
     input logic frm_align_step,
     input logic frm_pilot_valid
 );
+
+  // Hold every check until a reset has been seen, because flops start random
+  bit seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
+  wire checks_off = !rst_n || !seen_reset;
 
   int since_reset;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -29,46 +36,57 @@ module msl_frame_sva #(
 
   // Tags leave unchanged after the fixed latency
   a_tag_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     since_reset >= L_FRM |-> frm_tag == $past(cpr_tag, L_FRM));
 
   // The correction moves only on aligned blocks
   a_turn_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     !tag_s3[TAG_ALIGNED] |=> $stable(turn_x_state) && $stable(turn_y_state));
 
-  // Every correction while locked is counted
+  // Every correction while locked is counted, and only those
   a_slip_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) slip_s4 && frm_locked |=> frm_slip);
+  assert property (@(posedge clk) disable iff (checks_off)
+    frm_locked |=> frm_slip_count == $past(slip_count_s4));
+
+  a_slip_unlocked :
+  assert property (@(posedge clk) disable iff (checks_off) !frm_locked |=> frm_slip_count == 0);
 
   a_slip_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_slip |-> frm_pilot_valid);
+  assert property (@(posedge clk) disable iff (checks_off) frm_slip_count != 0 |-> frm_pilot_valid);
+
+  // At most one correction per sub-block and polarization
+  a_slip_bound :
+  assert property (@(posedge clk) disable iff (checks_off) frm_slip_count <= 2 * SUB_BLOCKS);
 
   // Loss and alignment steps leave the frame unlocked
   a_lost_unlocks :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_lost |-> !frm_locked);
+  assert property (@(posedge clk) disable iff (checks_off) frm_lost |-> !frm_locked);
 
   a_step_unlocks :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_align_step |-> !frm_locked);
+  assert property (@(posedge clk) disable iff (checks_off) frm_align_step |-> !frm_locked);
 
   // Found pulses are at least one superframe apart
   a_found_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_found |=> !frm_found);
+  assert property (@(posedge clk) disable iff (checks_off) frm_found |=> !frm_found);
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({frm_tag, frm_found, frm_locked, frm_lost, frm_slip, frm_align_step}));
+  assert property (@(posedge clk) disable iff (checks_off)
+    !$isunknown({frm_tag, frm_found, frm_locked, frm_lost, frm_slip_count, frm_align_step}));
 
-  c_slip : cover property (@(posedge clk) disable iff (!rst_n) frm_slip);
-  c_step : cover property (@(posedge clk) disable iff (!rst_n) frm_align_step);
-  c_lost : cover property (@(posedge clk) disable iff (!rst_n) frm_lost);
+  c_slip : cover property (@(posedge clk) disable iff (checks_off) frm_slip_count != 0);
+  c_slip_many : cover property (@(posedge clk) disable iff (checks_off) frm_slip_count > 1);
+  c_step : cover property (@(posedge clk) disable iff (checks_off) frm_align_step);
+  c_lost : cover property (@(posedge clk) disable iff (checks_off) frm_lost);
 
 endmodule
 
 bind msl_frame msl_frame_sva #(
     .W_TAG      (W_TAG),
     .L_FRM      (L_FRM),
-    .TAG_ALIGNED(TAG_ALIGNED)
+    .TAG_ALIGNED(TAG_ALIGNED),
+    .SUB_BLOCKS (SUB_BLOCKS),
+    .W_SLIP     (W_SLIP)
 ) u_msl_frame_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -77,11 +95,11 @@ bind msl_frame msl_frame_sva #(
     .tag_s3         (tag_s3),
     .turn_x_state   (turn_x_state),
     .turn_y_state   (turn_y_state),
-    .slip_s4        (slip_s4),
+    .slip_count_s4  (slip_count_s4),
     .frm_found      (frm_found),
     .frm_locked     (frm_locked),
     .frm_lost       (frm_lost),
-    .frm_slip       (frm_slip),
+    .frm_slip_count (frm_slip_count),
     .frm_align_step (frm_align_step),
     .frm_pilot_valid(frm_pilot_valid)
 );

@@ -60,7 +60,7 @@ module msl_ctrl (
     frm_swap,
     frm_locked,
     frm_lost,
-    frm_slip,
+    frm_slip_count,
     frm_align_step,
     frm_align_dir,
     frm_pilot_err,
@@ -132,7 +132,7 @@ module msl_ctrl (
   input wire frm_swap;
   input wire frm_locked;
   input wire frm_lost;
-  input wire frm_slip;
+  input wire [W_SLIP-1:0] frm_slip_count;
   input wire frm_align_step;
   input wire frm_align_dir;
   input wire [W_PERR-1:0] frm_pilot_err;
@@ -368,7 +368,7 @@ module msl_ctrl (
       .reg_mon_restart  (reg_mon_restart),
       .ing_sat          (ing_sat),
       .dmp_drop         (dmp_drop),
-      .frm_slip         (frm_slip),
+      .frm_slip_count   (frm_slip_count),
       .frm_pilot_err    (frm_pilot_err),
       .frm_pilot_valid  (frm_pilot_valid),
       .cpr_evm_err_x    (cpr_evm_err_x),

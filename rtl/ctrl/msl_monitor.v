@@ -8,7 +8,7 @@ module msl_monitor (
     reg_mon_restart,
     ing_sat,
     dmp_drop,
-    frm_slip,
+    frm_slip_count,
     frm_pilot_err,
     frm_pilot_valid,
     cpr_evm_err_x,
@@ -56,7 +56,7 @@ module msl_monitor (
   input wire reg_mon_restart;
   input wire [LANES-1:0] ing_sat;
   input wire dmp_drop;
-  input wire frm_slip;
+  input wire [W_SLIP-1:0] frm_slip_count;
   input wire [W_PERR-1:0] frm_pilot_err;
   input wire frm_pilot_valid;
   input wire [W_EVM-1:0] cpr_evm_err_x;
@@ -76,7 +76,7 @@ module msl_monitor (
 
   reg [LANES-1:0] sat_s1;
   reg drop_s1;
-  reg slip_s1;
+  reg [W_SLIP-1:0] slip_count_s1;
   reg [W_PERR-1:0] pilot_err_s1;
   reg pilot_valid_s1;
   reg [EVM_SUMS*W_EVM-1:0] evm_s1;
@@ -91,7 +91,7 @@ module msl_monitor (
     if (!rst_n) begin
       sat_s1 <= {LANES{1'b0}};
       drop_s1 <= 1'b0;
-      slip_s1 <= 1'b0;
+      slip_count_s1 <= {W_SLIP{1'b0}};
       pilot_err_s1 <= {W_PERR{1'b0}};
       pilot_valid_s1 <= 1'b0;
       evm_s1 <= {EVM_SUMS * W_EVM{1'b0}};
@@ -99,7 +99,7 @@ module msl_monitor (
     end else begin
       sat_s1 <= ing_sat;
       drop_s1 <= dmp_drop;
-      slip_s1 <= frm_slip;
+      slip_count_s1 <= frm_slip_count;
       pilot_err_s1 <= frm_pilot_err;
       pilot_valid_s1 <= frm_pilot_valid;
       evm_s1 <= {cpr_evm_ref_y, cpr_evm_ref_x, cpr_evm_err_y, cpr_evm_err_x};
@@ -152,11 +152,13 @@ module msl_monitor (
       .count(mon_rd_bus[WORD_RELOCK*32+:32])
   );
 
-  msl_mon_counter u_slip (
+  msl_mon_counter #(
+      .W_INC(W_SLIP)
+  ) u_slip (
       .clk  (clk),
       .rst_n(rst_n),
       .clear(reg_cnt_clear),
-      .inc  (slip_s1),
+      .inc  (slip_count_s1),
       .count(mon_rd_bus[WORD_SLIP*32+:32])
   );
 
@@ -245,7 +247,7 @@ module msl_monitor (
     end
   endgenerate
 
-  assign mon_evt_slip = slip_s1;
+  assign mon_evt_slip = |slip_count_s1;
   assign mon_evt_evm  = capture;
   assign mon_evt_drop = drop_s1;
   assign mon_evt_sat  = |sat_s1;

@@ -17,7 +17,7 @@ module msl_frame (
     frm_swap,
     frm_locked,
     frm_lost,
-    frm_slip,
+    frm_slip_count,
     frm_align_step,
     frm_align_dir,
     frm_pilot_err,
@@ -43,7 +43,7 @@ module msl_frame (
   output reg frm_swap;
   output reg frm_locked;
   output reg frm_lost;
-  output reg frm_slip;
+  output reg [W_SLIP-1:0] frm_slip_count;
   output reg frm_align_step;
   output reg frm_align_dir;
   output reg [W_PERR-1:0] frm_pilot_err;
@@ -303,12 +303,12 @@ module msl_frame (
   reg [2*SUB_BLOCKS-1:0] turn_y_s4;
   reg [1:0] turn_x_state;
   reg [1:0] turn_y_state;
-  reg slip_s4;
+  reg [W_SLIP-1:0] slip_count_s4;
   reg [2*SUB_BLOCKS-1:0] turn_x_next;
   reg [2*SUB_BLOCKS-1:0] turn_y_next;
   reg [1:0] turn_x_last;
   reg [1:0] turn_y_last;
-  reg slip_next;
+  reg [W_SLIP-1:0] slip_count_next;
 
   assign aligned_s2 = tag_s2[TAG_ALIGNED];
   assign aligned_s3 = tag_s3[TAG_ALIGNED];
@@ -340,7 +340,7 @@ module msl_frame (
   always @* begin
     turn_x_last = turn_x_state;
     turn_y_last = turn_y_state;
-    slip_next   = 1'b0;
+    slip_count_next = {W_SLIP{1'b0}};
     turn_x_next = {2 * SUB_BLOCKS{1'b0}};
     turn_y_next = {2 * SUB_BLOCKS{1'b0}};
     for (sub_vote = 0; sub_vote < SUB_BLOCKS; sub_vote = sub_vote + 1) begin
@@ -380,8 +380,10 @@ module msl_frame (
         ),
         turn_y_last
       );
-      if (turn_x_next[2*sub_vote+:2] != turn_x_last || turn_y_next[2*sub_vote+:2] != turn_y_last)
-        slip_next = 1'b1;
+
+      // Count X and Y corrections separately
+      if (turn_x_next[2*sub_vote+:2] != turn_x_last) slip_count_next = slip_count_next + 1'b1;
+      if (turn_y_next[2*sub_vote+:2] != turn_y_last) slip_count_next = slip_count_next + 1'b1;
       turn_x_last = turn_x_next[2*sub_vote+:2];
       turn_y_last = turn_y_next[2*sub_vote+:2];
     end
@@ -435,7 +437,7 @@ module msl_frame (
       turn_y_s4 <= {2 * SUB_BLOCKS{1'b0}};
       turn_x_state <= 2'd0;
       turn_y_state <= 2'd0;
-      slip_s4 <= 1'b0;
+      slip_count_s4 <= {W_SLIP{1'b0}};
       match_s4 <= {OFFSETS * W_BLOCK_MATCH{1'b0}};
     end else begin
       tag_s4 <= tag_s3;
@@ -446,11 +448,11 @@ module msl_frame (
         turn_y_s4 <= turn_y_next;
         turn_x_state <= turn_x_last;
         turn_y_state <= turn_y_last;
-        slip_s4 <= slip_next;
+        slip_count_s4 <= slip_count_next;
       end else begin
         turn_x_s4 <= {2 * SUB_BLOCKS{1'b0}};
         turn_y_s4 <= {2 * SUB_BLOCKS{1'b0}};
-        slip_s4   <= 1'b0;
+        slip_count_s4 <= {W_SLIP{1'b0}};
       end
     end
   end
@@ -545,26 +547,20 @@ module msl_frame (
   reg record_swap;
   reg [W_BIDX-1:0] countdown;
   reg [3:0] misses;
-  reg [W_BIDX-1:0] bidx_back1;
-  reg [W_BIDX-1:0] bidx_back2;
   wire [W_LANE-1:0] hit_offset;
   wire [W_LANE+1:0] hit_back;
-  wire [W_BIDX-1:0] hit_bidx;
   wire [3:0] loss_limit;
   wire repeat_hit;
   wire sync_check;
 
   assign hit_offset = hit_lane_s4 - END_LANE_SHIFT;
   assign hit_back   = (BACK_BIAS - {2'b00, hit_lane_s4}) >> W_LANE;
-  assign hit_bidx   = (hit_back == 0) ? bidx_s4 : (hit_back == 1) ? bidx_back1 : bidx_back2;
   assign repeat_hit = hit_s4 && (hit_lane_s4 == record_lane) && (hit_swap_s4 == record_swap);
   assign loss_limit = (reg_frm_loss_n == 4'd0) ? 4'd1 : reg_frm_loss_n;
   assign sync_check = !search_s4 && aligned_s4 && (bidx_s4 == SYNC_BIDX);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bidx_back1 <= {W_BIDX{1'b0}};
-      bidx_back2 <= {W_BIDX{1'b0}};
       pending <= 1'b0;
       record_lane <= {W_LANE{1'b0}};
       record_swap <= 1'b0;
@@ -577,8 +573,6 @@ module msl_frame (
       frm_locked <= 1'b0;
       frm_lost <= 1'b0;
     end else begin
-      bidx_back1 <= bidx_s4;
-      bidx_back2 <= bidx_back1;
       frm_found  <= 1'b0;
       frm_lost   <= 1'b0;
 
@@ -592,7 +586,7 @@ module msl_frame (
           if (repeat_hit) begin
             frm_found <= 1'b1;
             frm_offset <= hit_offset;
-            frm_sf_bidx <= hit_bidx;
+            frm_sf_bidx <= {{(W_BIDX - 2) {1'b0}}, hit_back[1:0]};
             frm_swap <= hit_swap_s4;
           end else if (!hit_s4) begin
             pending <= 1'b0;
@@ -629,14 +623,14 @@ module msl_frame (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frm_tag <= {W_TAG{1'b0}};
-      frm_slip <= 1'b0;
+      frm_slip_count <= {W_SLIP{1'b0}};
       frm_align_step <= 1'b0;
       frm_align_dir <= 1'b0;
       frm_pilot_err <= {W_PERR{1'b0}};
       frm_pilot_valid <= 1'b0;
     end else begin
       frm_tag <= tag_s4;
-      frm_slip <= slip_s4 && frm_locked;
+      frm_slip_count <= frm_locked ? slip_count_s4 : {W_SLIP{1'b0}};
       frm_align_step <= align_now;
       if (align_now) frm_align_dir <= win_plus;
       frm_pilot_err   <= aligned_s4 ? pilot_err_next : {W_PERR{1'b0}};

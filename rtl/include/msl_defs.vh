@@ -116,6 +116,7 @@ localparam integer W_TDLY = $clog2(S) + 2;
 localparam integer W_TPH = 16;
 localparam integer W_STATUS = 32;
 localparam integer W_PERR = 8;
+localparam integer W_SLIP = $clog2(2 * SUB_BLOCKS + 1);
 
 // AXI4-Stream LLR output
 localparam integer LLR_SLOTS = FMT_SUPPORT[3] ? 6 : 5;

@@ -280,7 +280,7 @@ module msl_top (
   wire                 frm_swap;
   wire                 frm_locked;
   wire                 frm_lost;
-  wire                 frm_slip;
+  wire [   W_SLIP-1:0] frm_slip_count;
   wire                 frm_align_step;
   wire                 frm_align_dir;
   wire [   W_PERR-1:0] frm_pilot_err;
@@ -303,7 +303,7 @@ module msl_top (
       .frm_swap       (frm_swap),
       .frm_locked     (frm_locked),
       .frm_lost       (frm_lost),
-      .frm_slip       (frm_slip),
+      .frm_slip_count (frm_slip_count),
       .frm_align_step (frm_align_step),
       .frm_align_dir  (frm_align_dir),
       .frm_pilot_err  (frm_pilot_err),
@@ -390,7 +390,7 @@ module msl_top (
       .frm_swap        (frm_swap),
       .frm_locked      (frm_locked),
       .frm_lost        (frm_lost),
-      .frm_slip        (frm_slip),
+      .frm_slip_count  (frm_slip_count),
       .frm_align_step  (frm_align_step),
       .frm_align_dir   (frm_align_dir),
       .frm_pilot_err   (frm_pilot_err),

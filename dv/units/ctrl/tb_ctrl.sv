@@ -104,7 +104,7 @@ module tb_ctrl;
   logic frm_swap = 1'b0;
   logic frm_locked = 1'b0;
   logic frm_lost = 1'b0;
-  logic frm_slip = 1'b0;
+  logic [W_SLIP-1:0] frm_slip_count = '0;
   logic frm_align_step = 1'b0;
   logic frm_align_dir = 1'b0;
   logic [W_PERR-1:0] frm_pilot_err = '0;
@@ -196,7 +196,7 @@ module tb_ctrl;
       .frm_swap        (frm_swap),
       .frm_locked      (frm_locked),
       .frm_lost        (frm_lost),
-      .frm_slip        (frm_slip),
+      .frm_slip_count  (frm_slip_count),
       .frm_align_step  (frm_align_step),
       .frm_align_dir   (frm_align_dir),
       .frm_pilot_err   (frm_pilot_err),
@@ -653,7 +653,7 @@ module tb_ctrl;
                           tim_status, cdc_bank_active, eq_tap_rdata, frq_est, cpr_evm_err_x,
                           cpr_evm_err_y, cpr_evm_ref_x, cpr_evm_ref_y, cpr_evm_valid, cpr_phase_x,
                           cpr_phase_y, frm_found, frm_offset, frm_sf_bidx, frm_swap, frm_locked,
-                          frm_lost, frm_slip, frm_align_step, frm_align_dir, frm_pilot_err,
+                          frm_lost, frm_slip_count, frm_align_step, frm_align_dir, frm_pilot_err,
                           frm_pilot_valid, dmp_drop, o_prdata, o_pready, o_pslverr, o_irq, o_cfg,
                           o_ing_apply, o_tim_apply, o_tag, o_loop, o_adj, o_adj_en, o_delay,
                           o_phase, o_load, o_cd_en, o_cd_bank, o_cd_addr, o_cd_data, o_eq_mode,
@@ -1214,7 +1214,7 @@ module tb_ctrl;
       @(negedge clk);
       ing_sat <= $urandom;
       dmp_drop <= $urandom;
-      frm_slip <= ($urandom_range(7) == 0);
+      frm_slip_count <= ($urandom_range(3) == 0) ? W_SLIP'($urandom_range((1 << W_SLIP) - 1)) : '0;
       frm_pilot_valid <= $urandom;
       frm_pilot_err <= $urandom;
       cpr_evm_valid <= $urandom;
@@ -1225,7 +1225,7 @@ module tb_ctrl;
       #1;
       for (int k = 0; k < 4; k++) sat[k] += ing_sat[k];
       drops += dmp_drop;
-      slips += frm_slip;
+      slips += int'(frm_slip_count);
       if (frm_pilot_valid) begin
         pilot_err += frm_pilot_err;
         pilot_cnt++;
@@ -1244,7 +1244,7 @@ module tb_ctrl;
       end
     end
     @(negedge clk);
-    {ing_sat, dmp_drop, frm_slip, frm_pilot_valid, cpr_evm_valid} = '0;
+    {ing_sat, dmp_drop, frm_slip_count, frm_pilot_valid, cpr_evm_valid} = '0;
     wait_cycles(4);
     for (int k = 0; k < 4; k++) reg_check(addr_of($sformatf("MON_SAT%0d", k)), sat[k]);
     reg_check(addr_of("MON_DROP"), drops);
@@ -1299,9 +1299,9 @@ module tb_ctrl;
     reg_write(addr_of("IRQ_ENABLE"), const_of("IRQ_SLIP"));
     wait_cycles(2);
     if (irq) fail("irq high with no enabled status");
-    frm_slip <= 1'b1;
+    frm_slip_count <= W_SLIP'($urandom_range((1 << W_SLIP) - 1, 1));
     @(negedge clk);
-    frm_slip <= 1'b0;
+    frm_slip_count <= '0;
     wait_cycles(4);
     if (!irq) fail("irq low after an enabled event");
     reg_write(addr_of("IRQ_STATUS"), const_of("IRQ_SLIP"));

@@ -10,7 +10,7 @@ module tb_frame;
   import "DPI-C" function int msl_channel_pilot_symbol(input int pol, input int period);
 
   localparam integer WATCHDOG = 400000;
-  localparam integer LEVEL = 64;
+  localparam integer HIST_BLOCKS = 8;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -30,7 +30,7 @@ module tb_frame;
   wire frm_swap;
   wire frm_locked;
   wire frm_lost;
-  wire frm_slip;
+  wire [W_SLIP-1:0] frm_slip_count;
   wire frm_align_step;
   wire frm_align_dir;
   wire [W_PERR-1:0] frm_pilot_err;
@@ -53,7 +53,7 @@ module tb_frame;
       .frm_swap       (frm_swap),
       .frm_locked     (frm_locked),
       .frm_lost       (frm_lost),
-      .frm_slip       (frm_slip),
+      .frm_slip_count (frm_slip_count),
       .frm_align_step (frm_align_step),
       .frm_align_dir  (frm_align_dir),
       .frm_pilot_err  (frm_pilot_err),
@@ -74,7 +74,7 @@ module tb_frame;
   int exp_swap;
   int exp_locked;
   int exp_lost;
-  int exp_slip;
+  int exp_slip_count;
   int exp_align_step;
   int exp_align_dir;
   int exp_pilot_err;
@@ -97,10 +97,31 @@ module tb_frame;
   int slip_pol = 0;
   int tag_base = 0;
   int aligned = 0;
+  string test_name = "all";
+
+  // Quadrant steps at chosen stream positions, per polarization
+  longint step_at[2][$];
+  int step_turn[2][$];
+
+  // Format of the symbols sent and the block that commits the next one
+  int format = 1;
+  int epoch = 0;
+  longint switch_block = -1;
+  int switch_format = 0;
+
+  // Sign bits and tags of recent blocks, for the symbol check after correction
+  int tx_hist[2][HIST_BLOCKS][P];
+  int tag_hist[HIST_BLOCKS];
+  bit sign_check = 1'b0;
+  int sign_errors = 0;
+  int signs_checked = 0;
 
   // Event counters seen on the DUT outputs
   int found_seen = 0;
   int slip_seen = 0;
+  int model_slips = 0;
+  int most_slips = 0;
+  int pilot_errors_seen = 0;
   int step_seen = 0;
   int lost_seen = 0;
 
@@ -119,10 +140,29 @@ module tb_frame;
     return int'($urandom_range(3, 0));
   endfunction
 
-  // One received component from a sign bit, a level and noise
+  function automatic int grid_of(input int fmt);
+    case (fmt)
+      0: return GRID_QPSK;
+      1: return GRID_QAM16;
+      2: return GRID_QAM32;
+      default: return GRID_QAM64;
+    endcase
+  endfunction
+
+  // Pilot and sync coordinate of each format in grid units
+  function automatic int pilot_of(input int fmt);
+    case (fmt)
+      0: return 1;
+      1: return 3;
+      2: return 3;
+      default: return 5;
+    endcase
+  endfunction
+
+  // One received component from a sign bit, a grid coordinate and noise
   function automatic int level_of(input int negative, input int magnitude);
     int v;
-    v = magnitude * LEVEL + int'($urandom_range(2 * noise, 0)) - noise;
+    v = magnitude * grid_of(format) + int'($urandom_range(2 * noise, 0)) - noise;
     return negative ? -v : v;
   endfunction
 
@@ -136,6 +176,15 @@ module tb_frame;
     end
   endtask
 
+  // Sum of the queued steps at or before stream index n
+  function automatic int queued_turn(input int pol, input longint n);
+    int total = 0;
+    for (int i = 0; i < step_at[pol].size(); i++) begin
+      if (n >= step_at[pol][i]) total += step_turn[pol][i];
+    end
+    return total;
+  endfunction
+
   // Build the next input block
   task automatic make_block();
     int payload;
@@ -147,16 +196,33 @@ module tb_frame;
     int q;
     longint n;
     int sym[2][2*P];
+
+    // Switch the format at the commit block
+    if (block_count == switch_block) begin
+      format = switch_format;
+      epoch  = 1 - epoch;
+    end
+
     for (int lane = 0; lane < P; lane++) begin
       n = block_count * P + lane + timing_shift;
       for (int pol = 0; pol < 2; pol++) begin
         signs = tx_signs(pol, n, payload);
-        mag_i = payload ? 1 + 2 * int'($urandom_range(1, 0)) : 3;
-        mag_q = payload ? 1 + 2 * int'($urandom_range(1, 0)) : 3;
+        tx_hist[pol][block_count%HIST_BLOCKS][lane] = signs;
+        if (payload) begin
+          // Draw the 32QAM corners again, they are not in the constellation
+          do begin
+            mag_i = 1 + 2 * int'($urandom_range(format, 0));
+            mag_q = 1 + 2 * int'($urandom_range(format, 0));
+          end while (format == 2 && mag_i == 5 && mag_q == 5);
+        end else begin
+          mag_i = pilot_of(format);
+          mag_q = pilot_of(format);
+        end
         re = level_of(signs & 1, mag_i);
         im = level_of((signs >> 1) & 1, mag_q);
         q = (pol == 0) ? quad_x : quad_y;
         if (slip_at >= 0 && n >= slip_at && pol == slip_pol) q = q + 1;
+        q = q + queued_turn(pol, n);
         turn(re, im, q);
         sym[pol][2*lane] = re;
         sym[pol][2*lane+1] = im;
@@ -170,6 +236,8 @@ module tb_frame;
     end
     cpr_tag = '0;
     cpr_tag[TAG_VALID] = 1'b1;
+    cpr_tag[TAG_EPOCH] = epoch[0];
+    cpr_tag[TAG_COMMIT] = (block_count == switch_block);
     if (aligned) begin
       cpr_tag[TAG_ALIGNED] = 1'b1;
       cpr_tag[TAG_BIDX_LSB+:W_BIDX] =
@@ -178,6 +246,7 @@ module tb_frame;
     end else begin
       cpr_tag[TAG_BIDX_LSB+:W_BIDX] = W_BIDX'((block_count + tag_base) % BLOCKS_PER_SF);
     end
+    tag_hist[block_count%HIST_BLOCKS] = int'(cpr_tag);
     block_count++;
   endtask
 
@@ -212,7 +281,8 @@ module tb_frame;
     if (frm_swap != exp_swap[0]) mismatch("frm_swap", frm_swap, exp_swap);
     if (frm_locked != exp_locked[0]) mismatch("frm_locked", frm_locked, exp_locked);
     if (frm_lost != exp_lost[0]) mismatch("frm_lost", frm_lost, exp_lost);
-    if (frm_slip != exp_slip[0]) mismatch("frm_slip", frm_slip, exp_slip);
+    if (int'(frm_slip_count) != exp_slip_count)
+      mismatch("frm_slip_count", int'(frm_slip_count), exp_slip_count);
     if (frm_align_step != exp_align_step[0])
       mismatch("frm_align_step", frm_align_step, exp_align_step);
     if (frm_align_dir != exp_align_dir[0]) mismatch("frm_align_dir", frm_align_dir, exp_align_dir);
@@ -229,6 +299,46 @@ module tb_frame;
     end
   endtask
 
+  // Stream indices from a queued step up to the next pilot, which the pilots cannot correct
+  function automatic bit in_slip_gap(input int pol, input longint n);
+    for (int i = 0; i < step_at[pol].size(); i++) begin
+      if (n >= step_at[pol][i] && n < (step_at[pol][i] + SUB_LEN - 1) / SUB_LEN * SUB_LEN)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Sign bits of the corrected symbols against the symbols sent, outside the slip gaps
+  task automatic check_signs();
+    longint out_block;
+    longint n;
+    int slot;
+    int seen;
+    out_block = block_count - 1 - L_FRM;
+    if (!sign_check || out_block < 0 || !frm_tag[TAG_ALIGNED]) return;
+    slot = int'(out_block % HIST_BLOCKS);
+    if (frm_tag != W_TAG'(tag_hist[slot])) begin
+      mismatch("frm_tag against the block sent", int'(frm_tag), tag_hist[slot]);
+      return;
+    end
+    for (int lane = 0; lane < P; lane++) begin
+      n = out_block * P + lane;
+      for (int pol = 0; pol < 2; pol++) begin
+        if (!in_slip_gap(pol, n)) begin
+          if (pol == 0) seen = {frm_x[(2*lane+2)*W_SYM-1], frm_x[(2*lane+1)*W_SYM-1]};
+          else seen = {frm_y[(2*lane+2)*W_SYM-1], frm_y[(2*lane+1)*W_SYM-1]};
+          signs_checked++;
+          if (seen != tx_hist[pol][slot][lane]) begin
+            sign_errors++;
+            if (sign_errors <= 10)
+              $display("cycle %0d: symbol %0d of polarization %0d has signs %0d, sent %0d", cycle,
+                       n, pol, seen, tx_hist[pol][slot][lane]);
+          end
+        end
+      end
+    end
+  endtask
+
   // Drive, step the model and compare once per clock
   initial begin
     model = msl_frame_model_new(P);
@@ -239,13 +349,21 @@ module tb_frame;
       make_block();
       msl_frame_model_step(model, int'(rst_n), in_x, in_y, int'(cpr_tag), int'(seq_frm_search),
                            int'(reg_frm_loss_n), exp_x, exp_y, exp_tag, exp_found, exp_offset,
-                           exp_sf_bidx, exp_swap, exp_locked, exp_lost, exp_slip,
+                           exp_sf_bidx, exp_swap, exp_locked, exp_lost, exp_slip_count,
                            exp_align_step, exp_align_dir, exp_pilot_err, exp_pilot_valid);
       // Let an asynchronous reset settle before looking at the outputs
       #1;
       compare();
+      check_signs();
       if (frm_found) found_seen++;
-      if (frm_slip) slip_seen++;
+
+      // Skip the first cycle, where the output flops still hold their random start values
+      if (cycle != 0) begin
+        slip_seen += int'(frm_slip_count);
+        model_slips += exp_slip_count;
+        if (int'(frm_slip_count) > most_slips) most_slips = int'(frm_slip_count);
+        if (frm_pilot_valid && frm_pilot_err != 0) pilot_errors_seen++;
+      end
       if (frm_align_step) step_seen++;
       if (frm_lost) lost_seen++;
       @(posedge clk);
@@ -320,16 +438,8 @@ module tb_frame;
   int start_lost;
   longint slip_block;
 
-  initial begin
-    void'($value$plusargs("seed=%d", seed));
-    process::self().srandom(seed);
-    $display("tb_frame: P = %0d, seed %0d", P, seed);
-
-    reset_request = 1'b1;
-    repeat (4) tick();
-    reset_request = 1'b0;
-    repeat (3) tick();
-
+  // Acquisition, single slips, timing slips, loss of frame and reset
+  task automatic run_all();
     // Lane offset classes of the sync word
     offsets = '{0, 1, P / 2, P - 1, (SYNC_LEN - 1) % P, SYNC_LEN % P, int'($urandom_range(P - 1, 0))};
     if (P > SYNC_LEN) offsets.push_back(P - SYNC_LEN);
@@ -347,7 +457,7 @@ module tb_frame;
       slip_block = block_count + 5;
       slip_at = slip_block * P + int'($urandom_range(P - 1, 0));
       for (int b = 0; b < 20; b++) tick();
-      expect_true(slip_seen == start_slips + 1, "one frm_slip per cycle slip");
+      expect_true(slip_seen == start_slips + 1, "one correction counted per cycle slip");
       for (int b = 0; b < BLOCKS_PER_SF; b++) begin
         tick();
         expect_true(!frm_pilot_valid || frm_pilot_err == 0, "no pilot errors after the slip");
@@ -385,6 +495,200 @@ module tb_frame;
     repeat (2) tick();
     reset_request = 1'b0;
     acquire(int'($urandom_range(P - 1, 0)), 1, 2, 1);
+  endtask
+
+  // Superframe block index of stream block b once aligned
+  function automatic int stream_bidx(input longint b);
+    return int'(((b - sf_start / P) % BLOCKS_PER_SF + BLOCKS_PER_SF) % BLOCKS_PER_SF);
+  endfunction
+
+  // First block at least lead blocks ahead whose pilot periods hold no sync symbol
+  function automatic longint quiet_block(input int lead);
+    longint b;
+    b = block_count + lead;
+    while (stream_bidx(b) * P < SYNC_LEN + SUB_LEN) b++;
+    return b;
+  endfunction
+
+  // Queue a quadrant step from stream index n on
+  task automatic add_slip(input int pol, input longint n, input int amount);
+    step_at[pol].push_back(n);
+    step_turn[pol].push_back(amount);
+  endtask
+
+  function automatic longint last_slip();
+    longint last = 0;
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int i = 0; i < step_at[pol].size(); i++) begin
+        if (step_at[pol][i] > last) last = step_at[pol][i];
+      end
+    end
+    return last;
+  endfunction
+
+  // Run past the queued steps, fold them into the quadrants and check the round.
+  // want is the count the pilots must give, or -1 where only the model decides.
+  task automatic finish_round(input string name, input int want, input bit clean);
+    int dut_start;
+    int model_start;
+    int errors_start;
+    int settled_start;
+    int signs_start;
+    int dut_count;
+    int model_count;
+    int net;
+    longint done_block;
+    dut_start = slip_seen;
+    model_start = model_slips;
+    errors_start = pilot_errors_seen;
+    signs_start = sign_errors;
+    sign_check = clean;
+
+    // Wait until every pilot that votes on the steps has left the unit
+    done_block = last_slip() / P + 3;
+    while (block_count <= done_block) tick();
+    repeat (L_FRM + 2) tick();
+
+    // Fold the steps into the fixed quadrants
+    for (int pol = 0; pol < 2; pol++) begin
+      net = 0;
+      for (int i = 0; i < step_turn[pol].size(); i++) net += step_turn[pol][i];
+      if (pol == 0) quad_x = (quad_x + net) & 3;
+      else quad_y = (quad_y + net) & 3;
+      step_at[pol].delete();
+      step_turn[pol].delete();
+    end
+
+    // Check the pilots once the corrections are through
+    settled_start = pilot_errors_seen;
+    repeat (8) tick();
+    dut_count = slip_seen - dut_start;
+    model_count = model_slips - model_start;
+    $display("%s: %0d corrections counted, model %0d, expected %0d, errors %0d", name, dut_count,
+             model_count, want, errors);
+    expect_true(dut_count == model_count, "slip count equals the model over the round");
+    if (want >= 0) expect_true(dut_count == want, "one correction per isolated slip");
+    if (clean) expect_true(pilot_errors_seen == errors_start, "no pilot error in the round");
+    expect_true(pilot_errors_seen == settled_start, "no pilot error after the corrections");
+    expect_true(frm_locked, "frm_locked through the round");
+    expect_true(sign_errors == signs_start, "every symbol right from the first pilot after a slip");
+    sign_check = 1'b0;
+  endtask
+
+  // Several slips per block, in X and in Y
+  task automatic run_slips();
+    longint b;
+    int amount;
+    int steps;
+    int most_isolated;
+    acquire(int'($urandom_range(P - 1, 0)), 1, 3, 0);
+
+    // X and Y in the same pilot period
+    b = quiet_block(4);
+    add_slip(0, b * P + 1 + int'($urandom_range(30, 0)), 1);
+    add_slip(1, b * P + 1 + int'($urandom_range(30, 0)), 3);
+    finish_round("X and Y in one pilot period", 2, 1);
+
+    // X and Y in every other pilot period of one block
+    b = quiet_block(4);
+    for (int j = 0; j < SUB_BLOCKS; j += 2) begin
+      for (int pol = 0; pol < 2; pol++) begin
+        add_slip(pol, b * P + SUB_LEN * j + 1 + int'($urandom_range(30, 0)),
+                 int'($urandom_range(3, 1)));
+      end
+    end
+    most_isolated = 2 * ((SUB_BLOCKS + 1) / 2);
+    finish_round("X and Y in every other pilot period", most_isolated, 1);
+    expect_true(most_slips >= most_isolated, "the corrections of one block in one count");
+
+    // Two steps of one polarization in one block, where the block has room for them
+    if (SUB_BLOCKS >= 3) begin
+      for (int pol = 0; pol < 2; pol++) begin
+        b = quiet_block(4);
+        add_slip(pol, b * P + 1 + int'($urandom_range(30, 0)), int'($urandom_range(3, 1)));
+        add_slip(pol, b * P + 2 * SUB_LEN + 1 + int'($urandom_range(30, 0)),
+                 int'($urandom_range(3, 1)));
+        finish_round($sformatf("polarization %0d in pilot periods 0 and 2", pol), 2, 1);
+      end
+    end
+
+    // Two steps in one pilot period, X turning by a half and Y cancelling
+    b = quiet_block(4);
+    amount = $urandom_range(1, 0) ? 1 : 3;
+    add_slip(0, b * P + 1 + int'($urandom_range(14, 0)), amount);
+    add_slip(0, b * P + 16 + int'($urandom_range(15, 0)), amount);
+    add_slip(1, b * P + 1 + int'($urandom_range(14, 0)), amount);
+    add_slip(1, b * P + 16 + int'($urandom_range(15, 0)), 4 - amount);
+    finish_round("two steps in one pilot period", 1, 1);
+
+    // Steps in neighbouring pilot periods, which the vote cannot take one by one
+    b = quiet_block(4);
+    for (int pol = 0; pol < 2; pol++) begin
+      add_slip(pol, b * P + 1 + int'($urandom_range(30, 0)), 1);
+      add_slip(pol, b * P + SUB_LEN + 1 + int'($urandom_range(30, 0)), 1);
+    end
+    finish_round("neighbouring pilot periods", -1, 0);
+
+    // Random steps anywhere in one block
+    for (int r = 0; r < 8; r++) begin
+      steps = $urandom_range(2 * SUB_BLOCKS + 2, 2);
+      b = quiet_block(4);
+      for (int k = 0; k < steps; k++) begin
+        add_slip($urandom_range(1, 0), b * P + int'($urandom_range(P - 1, 0)),
+                 int'($urandom_range(3, 1)));
+      end
+      finish_round($sformatf("random round %0d with %0d steps", r, steps), -1, 0);
+    end
+    $display("largest count in one block %0d, %0d corrections in all", most_slips, slip_seen);
+  endtask
+
+  // Format switches at a superframe start, each with a slip in the same superframe
+  task automatic run_switch();
+    int slip_offsets[$];
+    longint start;
+    int next_format;
+    int pol;
+    acquire(int'($urandom_range(P - 1, 0)), 2, 1, 0);
+
+    // Just before the switch, in the sync word, after it, mid-superframe, last period, on it
+    slip_offsets = '{
+        -1 - int'($urandom_range(30, 0)),
+        1 + int'($urandom_range(30, 0)),
+        SYNC_LEN + 1 + int'($urandom_range(30, 0)),
+        SF_LEN / 2 + 1 + int'($urandom_range(30, 0)),
+        SF_LEN - SUB_LEN + 1 + int'($urandom_range(30, 0)),
+        0
+    };
+    for (int c = 0; c < slip_offsets.size(); c++) begin
+      next_format = format;
+      do next_format = (next_format + 1) % 4; while (!FMT_SUPPORT[next_format]);
+      start = block_count + 4;
+      while (stream_bidx(start) != 0) start++;
+      switch_block = start;
+      switch_format = next_format;
+      pol = c % 2;
+      add_slip(pol, start * P + slip_offsets[c], int'($urandom_range(3, 1)));
+      finish_round($sformatf("format %0d from symbol %0d, slip on %0d at symbol %0d", next_format,
+                             start * P, pol, start * P + slip_offsets[c]), 1, 1);
+      expect_true(format == next_format, "format switched");
+    end
+    $display("%0d symbol signs checked", signs_checked);
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
+    process::self().srandom(seed);
+    $display("tb_frame: P = %0d, test %s, seed %0d", P, test_name, seed);
+
+    reset_request = 1'b1;
+    repeat (4) tick();
+    reset_request = 1'b0;
+    repeat (3) tick();
+
+    if (test_name == "slips") run_slips();
+    else if (test_name == "switch") run_switch();
+    else run_all();
 
     $display("%0d cycles compared, %0d mismatches", checks, errors);
     if (errors != 0) $display("TEST FAILED: %0d mismatches or failed checks", errors);
