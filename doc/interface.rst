@@ -125,7 +125,11 @@ Clock and latency
 Every input is sampled and every output is driven on the rising edge of
 ``clk``. Nothing in the datapath stalls, so a block on the ADC ports in cycle
 t leaves on ``m_axis_tdata`` in cycle t + L, where L is the sum of the unit
-latencies below. L does not depend on the format, the window, the
+latencies below. After the alignment step an output block is assembled from
+two ADC blocks when the superframe does not start at lane 0. L is then
+counted from the ADC block that holds its last symbol, so the block leaves
+L + 1 cycles after the ADC block that holds its first symbol. The reduced
+P = 32 configuration has L = 125. L does not depend on the format, the window, the
 dispersion bank or the tap values. A beat that is held by backpressure
 leaves later, as described under "LLR output".
 
@@ -210,7 +214,8 @@ start and the gap flag. TLAST marks the last block of a superframe. The
 layout, the LLR formula and the label table are given in
 ``doc/units/demap.rst``.
 
-TVALID is asserted only while the sequencer is locked. The output carries
+TVALID is asserted only while the sequencer is locked, and only for blocks
+that passed the alignment step. The output carries
 every block with no spare beat, so the sink must hold TREADY high while
 locked. A beat that meets TREADY low is held unchanged until it is accepted,
 as AXI4-Stream requires. Every valid block that arrives while the beat is

@@ -145,7 +145,9 @@ AXI4-Stream output
 ------------------
 
 Each block becomes one beat. The beat is valid when ``seq_llr_en`` was high
-and the tag carried ``TAG_VALID`` in the cycle the block was on the input.
+and the tag carried ``TAG_VALID`` and ``TAG_ALIGNED`` in the cycle the block
+was on the input. A block from before the alignment step can still be in
+flight when the sequencer locks, and it never becomes a beat.
 Symbols are interleaved in slot order ``m = 2l + p`` for lane ``l`` and
 polarization ``p`` (0 for X, 1 for Y), which is the payload order of the
 frame.

@@ -166,7 +166,7 @@ static void demap_block(const msl_demap_model_t *model, const msl_demap_in_t *in
   int lane, pol;
 
   memset(beat, 0, sizeof(*beat));
-  beat->valid = in->seq_llr_en && ((tag >> MSL_TAG_VALID) & 1);
+  beat->valid = in->seq_llr_en && ((tag >> MSL_TAG_VALID) & 1) && ((tag >> MSL_TAG_ALIGNED) & 1);
   beat->tlast = (bidx == model->geom.blocks_per_sf - 1);
 
   /* Symbols interleaved X then Y per lane */

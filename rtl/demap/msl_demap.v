@@ -137,7 +137,7 @@ module msl_demap (
         payload_s[stage] <= {P{1'b0}};
       end
     end else begin
-      valid_s[1] <= seq_llr_en && frm_tag[TAG_VALID];
+      valid_s[1] <= seq_llr_en && frm_tag[TAG_VALID] && frm_tag[TAG_ALIGNED];
       commit_s[1] <= frm_tag[TAG_COMMIT];
       tag_s[1] <= frm_tag;
       payload_s[1] <= payload_next;

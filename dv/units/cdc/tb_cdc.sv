@@ -9,6 +9,7 @@ module tb_cdc;
   localparam integer WORDS = 2 * S;
   localparam integer TED_HALF = (P + 9) / 10 + 11;
   localparam integer LAT_TED = 3 * LOG2_NFFT + 7 + $clog2(4 * TED_HALF + 2);
+  localparam integer LAT_BANK = 3 * LOG2_NFFT + 1;
   localparam integer WATCHDOG = 20000;
   localparam real PI = 3.141592653589793;
 
@@ -71,6 +72,14 @@ module tb_cdc;
   int bank_a[2*NFFT];
   int bank_b[2*NFFT];
   logic [W_SMP_BUS-1:0] sent_x[$];
+
+  // Own record of the bank select and the stimulus of each block
+  int select_line[$];
+  int select_now;
+  bit full_before;
+  int bank_changes;
+  int burst_swaps;
+  int burst_swaps_inside;
 
   // Pending coefficient writes, one per cycle
   int write_bank[$];
@@ -157,6 +166,7 @@ module tb_cdc;
       reg_cd_wr_data = $urandom;
     end
     if (rst_n && tim_tag[TAG_PRE]) swaps++;
+    track_select();
 
     msl_cdc_model_step(model, int'(rst_n), in_x, in_y, int'(tim_tag), reg_stg_cfg,
                        int'(reg_cd_wr_en), int'(reg_cd_wr_bank), int'(reg_cd_wr_addr),
@@ -186,12 +196,40 @@ module tb_cdc;
       ted_checks++;
     end
     check_pass_through();
+    check_bank();
 
     sent_x.push_back(tim_x);
     if (sent_x.size() > L_CDC) void'(sent_x.pop_front());
     if (rst_n) since_reset++;
     else since_reset = 0;
     cycle++;
+  endtask
+
+  // Follow the select of every block and count swaps inside full-scale bursts
+  task automatic track_select();
+    int select_old = select_now;
+    bit full_now = (style == STYLE_FULL);
+    if (!rst_n) begin
+      select_now = 0;
+      select_line.delete();
+    end else if (tim_tag[TAG_PRE]) select_now = int'(reg_stg_cfg[CFG_CD_BANK_LSB]);
+    if (rst_n && select_now != select_old && full_now) begin
+      burst_swaps++;
+      if (full_before) burst_swaps_inside++;
+    end
+    full_before = full_now;
+  endtask
+
+  // Check the reported bank against the select of its block, without the model
+  logic last_bank;
+  task automatic check_bank();
+    int expected = (select_line.size() >= LAT_BANK) ? select_line[LAT_BANK-1] : 0;
+    if (cycle >= 2 && rst_n && int'(cdc_bank_active) != expected)
+      fail_once($sformatf("cdc_bank_active %0d, select of its block %0d", cdc_bank_active, expected));
+    if (cycle >= 2 && cdc_bank_active != last_bank) bank_changes++;
+    last_bank = cdc_bank_active;
+    select_line.push_front(select_now);
+    if (select_line.size() > LAT_BANK) void'(select_line.pop_back());
   endtask
 
   // With both banks at reset the unit is a delay, checked without the model.
@@ -286,6 +324,7 @@ module tb_cdc;
     style = STYLE_GAUSS;
     run(5);
     style = STYLE_FULL;
+    run(4);
     force_pre(1);
     run(12);
     style = STYLE_GAUSS;
@@ -319,7 +358,11 @@ module tb_cdc;
 
     $display("tb_cdc: %0d cycles, %0d blocks and %0d detector values compared, %0d swaps", cycle,
              data_checks, ted_checks, swaps);
+    $display("tb_cdc: %0d bank changes at the multiplier, %0d swaps in full-scale blocks, %0d of them with a full-scale block before",
+             bank_changes, burst_swaps, burst_swaps_inside);
     if (data_checks == 0 || ted_checks == 0) fail_once("nothing compared");
+    if (bank_changes < 3) fail_once("fewer than three bank changes reached the multiplier");
+    if (burst_swaps_inside == 0) fail_once("no swap inside a full-scale burst");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches with the model", errors);
     $finish;

@@ -72,6 +72,11 @@ module tb_demap;
   bit was_held = 0;
   int held_checked = 0;
   int gap_beats = 0;
+  int active_fmt = 0;
+  int entry_fmt[longint];
+  int format_beats[4];
+  int format_llrs[4];
+  int format_missing = 0;
 
   function automatic int grid_of(input int f);
     return (f == 0) ? GRID_QPSK : (f == 1) ? GRID_QAM16 : (f == 2) ? GRID_QAM32 : GRID_QAM64;
@@ -110,17 +115,39 @@ module tb_demap;
     endcase
   endfunction
 
-  // Write labels of every format, a permutation or random words
-  task automatic write_labels(input bit permute);
+  // Label tables
+  localparam integer LABEL_BIT_PERMUTED = 0;
+  localparam integer LABEL_POINT_PERMUTED = 1;
+  localparam integer LABEL_RANDOM = 2;
+
+  function automatic int gray(input int value);
+    return value ^ (value >> 1);
+  endfunction
+
+  // Gray per axis for the square formats, the point index for 32QAM
+  function automatic int default_label(input int f, input int n);
+    int half;
+    if (f == 2) return n;
+    half = bits_of(f) / 2;
+    return gray(n % (1 << half)) | (gray(n / (1 << half)) << half);
+  endfunction
+
+  // Write labels of every format in one of the table styles
+  task automatic write_labels(input int style);
     int points;
     int bits;
     int order[64];
+    int bit_order[6];
+    int mask;
+    int base;
     int label;
     int swap_with;
     int t;
     for (int f = 0; f < 4; f++) begin
       bits = bits_of(f);
       points = 1 << bits;
+
+      // Draw a point order and a bit order
       for (int n = 0; n < points; n++) order[n] = n;
       for (int n = points - 1; n > 0; n--) begin
         swap_with = int'($urandom_range(n, 0));
@@ -128,20 +155,43 @@ module tb_demap;
         order[n] = order[swap_with];
         order[swap_with] = t;
       end
+      for (int b = 0; b < bits; b++) bit_order[b] = b;
+      for (int b = bits - 1; b > 0; b--) begin
+        swap_with = int'($urandom_range(b, 0));
+        t = bit_order[b];
+        bit_order[b] = bit_order[swap_with];
+        bit_order[swap_with] = t;
+      end
+      mask = int'($urandom_range(points - 1, 1));
+
+      // A nonzero mask keeps the bit-permuted table away from the default one
       for (int n = 0; n < points; n++) begin
-        label = permute ? order[n] : int'($urandom_range(points - 1, 0));
+        case (style)
+          LABEL_BIT_PERMUTED: begin
+            base  = default_label(f, n);
+            label = mask;
+            for (int b = 0; b < bits; b++) label ^= ((base >> b) & 1) << bit_order[b];
+          end
+          LABEL_POINT_PERMUTED: label = order[n];
+          default: label = int'($urandom_range(points - 1, 0));
+        endcase
         for (int b = 0; b < bits; b++)
           settings[CFG_DMP_LABEL_LSB+offset_of(f)+bits*n+b] = label[b];
       end
     end
   endtask
 
-  task automatic write_settings(input int new_fmt);
+  task automatic write_settings(input int new_fmt, input int style);
     settings[CFG_FMT_LSB+:2] = new_fmt[1:0];
     for (int f = 0; f < 4; f++)
       settings[CFG_DMP_SCALE_LSB+W_DMP_SCALE*f+:W_DMP_SCALE] = W_DMP_SCALE'($urandom_range(63, 0));
-    write_labels($urandom_range(3, 0) != 0);
+    write_labels(style);
   endtask
+
+  // Point permutations mostly, random words now and then
+  function automatic int random_style();
+    return ($urandom_range(3, 0) != 0) ? LABEL_POINT_PERMUTED : LABEL_RANDOM;
+  endfunction
 
   task automatic make_block(input bit commit);
     for (int k = 0; k < 2 * P; k++) begin
@@ -205,10 +255,12 @@ module tb_demap;
 
   task automatic bookkeeping();
     int bidx;
+    int beat_fmt;
     if (cycle == 0) return;
     if (!rst_n) begin
       drops_since_beat = 0;
       gap_owed = 0;
+      drop_expected = 0;
     end
     if (dmp_drop) drops++;
     if (dmp_drop != drop_expected) begin
@@ -233,7 +285,20 @@ module tb_demap;
       if (m_axis_tuser[TUSER_GAP]) gap_beats++;
       gap_owed = (drops_since_beat != 0);
       drops_since_beat = 0;
-      for (int k = 0; k < W_TDATA / W_LLR; k++) if (m_axis_tdata[k*W_LLR+:W_LLR] != 0) nonzero_llrs++;
+
+      // Count beats and LLRs per format, and check the format of unheld beats
+      beat_fmt = int'(m_axis_tuser[TUSER_FMT_LSB+:2]);
+      format_beats[beat_fmt]++;
+      if (!was_held && entry_fmt.exists(cycle - L_DMP) && entry_fmt[cycle-L_DMP] != beat_fmt) begin
+        errors++;
+        if (errors <= 20) $display("cycle %0d: format %0d, committed %0d", cycle, beat_fmt,
+                                   entry_fmt[cycle-L_DMP]);
+      end
+      for (int k = 0; k < W_TDATA / W_LLR; k++)
+        if (m_axis_tdata[k*W_LLR+:W_LLR] != 0) begin
+          nonzero_llrs++;
+          format_llrs[beat_fmt]++;
+        end
     end
     was_held = m_axis_tvalid && !m_axis_tready;
     if (rst_n && was_held && entry_bidx.exists(cycle - (L_DMP - 1))) begin
@@ -254,8 +319,11 @@ module tb_demap;
       reg_stg_cfg = settings;
       make_block(commit_next);
       set_ready();
-      if (rst_n && seq_llr_en && frm_tag[TAG_VALID]) begin
+      if (!rst_n) active_fmt = 0;
+      else if (frm_tag[TAG_COMMIT]) active_fmt = int'(reg_stg_cfg[CFG_FMT_LSB+:2]);
+      if (rst_n && seq_llr_en && frm_tag[TAG_VALID] && frm_tag[TAG_ALIGNED]) begin
         entry_bidx[cycle] = int'(frm_tag[TAG_BIDX_LSB+:W_BIDX]);
+        entry_fmt[cycle] = active_fmt;
         enabled_blocks++;
       end
       msl_demap_model_step(model, int'(rst_n), in_x, in_y, int'(frm_tag), reg_stg_cfg,
@@ -296,18 +364,31 @@ module tb_demap;
     reset_request = 1'b0;
     enable_request = 1'b1;
 
-    // Every format with every symbol mode, sink always ready
+    // Every format with every symbol mode and two label tables, sink always ready
     for (int f = 0; f < 4; f++) begin
-      write_settings(f);
-      repeat (2) tick(0);
-      tick(1);
-      fmt = f;
-      for (int mode = 0; mode < 4; mode++) begin
-        symbol_mode = mode;
-        repeat (30) tick(0);
+      for (int style = LABEL_BIT_PERMUTED; style <= LABEL_POINT_PERMUTED; style++) begin
+        write_settings(f, style);
+        repeat (2) tick(0);
+        tick(1);
+        fmt = f;
+        for (int mode = 0; mode < 4; mode++) begin
+          symbol_mode = mode;
+          repeat (30) tick(0);
+        end
       end
       $display("format %0d done, %0d beats, errors %0d", f, beats, errors);
     end
+
+    // Format changes closer together than the pipeline is long
+    symbol_mode = 0;
+    for (int change = 0; change < 40; change++) begin
+      next_fmt = int'($urandom_range(3, 0));
+      write_settings(next_fmt, (change % 2 == 0) ? LABEL_BIT_PERMUTED : LABEL_POINT_PERMUTED);
+      tick(1);
+      fmt = next_fmt;
+      repeat (int'($urandom_range(L_DMP + 2, 1))) tick(0);
+    end
+    $display("close format changes done, %0d beats, errors %0d", beats, errors);
 
     // Backpressure: single-cycle stalls, bursts, stalls on TLAST
     for (int mode = 1; mode < 4; mode++) begin
@@ -323,7 +404,7 @@ module tb_demap;
     for (int b = 0; b < 3000; b++) begin
       if ($urandom_range(99, 0) == 0) begin
         next_fmt = int'($urandom_range(3, 0));
-        write_settings(next_fmt);
+        write_settings(next_fmt, random_style());
         tick(0);
         tick(1);
         fmt = next_fmt;
@@ -339,6 +420,7 @@ module tb_demap;
     // Reset in mid-traffic with a stalled beat
     ready_mode = 2;
     repeat (5) tick(0);
+    $display("reset in mid-traffic from cycle %0d", cycle + 1);
     reset_request = 1'b1;
     repeat (2) tick(0);
     reset_request = 1'b0;
@@ -348,8 +430,13 @@ module tb_demap;
 
     $display("%0d beats, %0d delivered, %0d drops, %0d held beats, %0d gap beats, %0d nonzero LLRs",
              beats, delivered, drops, held_checked, gap_beats, nonzero_llrs);
+    for (int f = 0; f < 4; f++) begin
+      $display("format %0d: %0d beats, %0d nonzero LLRs", f, format_beats[f], format_llrs[f]);
+      if (format_beats[f] == 0 || (FMT_SUPPORT[f] && format_llrs[f] == 0)) format_missing++;
+    end
     if (drops == 0 || gap_beats == 0 || held_checked == 0)
       $display("TEST FAILED: backpressure not exercised");
+    else if (format_missing != 0) $display("TEST FAILED: a format was not exercised");
     else if (nonzero_llrs == 0) $display("TEST FAILED: no LLRs seen");
     else if (errors != 0) $display("TEST FAILED: %0d mismatches or failed checks", errors);
     else $display("TEST PASSED");
