@@ -1,0 +1,22 @@
+// Behavioural model of the fakeram7_2048x39 macro
+
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  localparam int WORDS = 2048;
+
+  logic [38:0] mem[WORDS];
+
+  // Write the whole word or read it
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+  end
+
+endmodule
