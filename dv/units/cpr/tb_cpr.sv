@@ -33,7 +33,8 @@ module tb_cpr;
   localparam integer WATCHDOG = 100000;
   localparam integer MIN_GAP = (8 + SUB_BLOCKS - 1) / SUB_BLOCKS;
   localparam integer EVM_LATENCY = 35 + 4 / SUB_BLOCKS;
-  localparam integer MAX_SEGMENTS = 64;
+  localparam integer MAX_SEGMENTS = 320;
+  localparam integer WINDOWS = 8;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -335,6 +336,30 @@ module tb_cpr;
   endtask
 
   int top_format;
+  int window_order[$];
+  bit pair_done[WINDOWS][WINDOWS];
+  int pairs_done;
+  int old_window;
+
+  // Window codes whose neighbours run through every ordered pair once, largest code first
+  task automatic window_walk();
+    bit taken[WINDOWS][WINDOWS];
+    int last;
+    int next;
+    taken = '{default: 1'b0};
+    window_order = '{0};
+    last = 0;
+    for (int step = 0; step < WINDOWS * WINDOWS; step++) begin
+      next = -1;
+      for (int code = WINDOWS - 1; code >= 0 && next < 0; code--) begin
+        if (!taken[last][code]) next = code;
+      end
+      if (next < 0) break;
+      taken[last][next] = 1'b1;
+      window_order.push_back(next);
+      last = next;
+    end
+  endtask
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -368,6 +393,28 @@ module tb_cpr;
       for (int a = 0; a < 8; a += 3) segment(2, a, 2 * MIN_GAP + 8);
       on_limit = 0;
       check_quality = 0;
+    end else if (test_name == "pairs") begin
+      // Every ordered pair of old and new window, changed while the sums still hold old sub-blocks
+      window_walk();
+      pair_done = '{default: 1'b0};
+      for (int f = 0; f <= top_format; f++) begin
+        segment(f, window_order[0], 4 * MIN_GAP);
+        old_window = window_order[0];
+        for (int k = 1; k < window_order.size(); k++) begin
+          segment(f, window_order[k], MIN_GAP + int'($urandom_range(MIN_GAP, 0)));
+          pair_done[old_window][window_order[k]] = 1'b1;
+          old_window = window_order[k];
+        end
+        $display("format %0d: %0d window changes done, %0d mismatches so far", f,
+                 window_order.size() - 1, errors);
+      end
+      pairs_done = 0;
+      foreach (pair_done[a, b]) pairs_done += pair_done[a][b];
+      $display("%0d of %0d ordered window pairs changed", pairs_done, WINDOWS * WINDOWS);
+      if (pairs_done != WINDOWS * WINDOWS) begin
+        errors++;
+        $display("window pairs missing");
+      end
     end else if (test_name == "window") begin
       // Window changes at the minimum spacing while sums are mid-window
       segment(1, 7, 4 * MIN_GAP);
