@@ -69,6 +69,7 @@ int tb_reg(const char *name) {
       {"MON_LOCK_LOSS", MSL_MON_LOCK_LOSS},
       {"CFG_MODE", MSL_CFG_MODE},
       {"CFG_ING", MSL_CFG_ING},
+      {"CFG_SKEW0", MSL_CFG_SKEW(0)},
       {"CFG_TIM", MSL_CFG_TIM},
       {"CFG_EQ", MSL_CFG_EQ},
       {"CFG_FRQ", MSL_CFG_FRQ},

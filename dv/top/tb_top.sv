@@ -207,97 +207,97 @@ module tb_top;
                                     output int count);
     int v[$];
     case (field)
-      0: lanes_of(W_SMP_BUS'(u_dut.u_ingest.ing_x), 2 * S, W_SMP, v);
-      1: lanes_of(W_SMP_BUS'(u_dut.u_ingest.ing_y), 2 * S, W_SMP, v);
-      2: v = '{int'(u_dut.u_ingest.ing_valid), int'(u_dut.u_ingest.ing_sat)};
-      3: lanes_of(W_SMP_BUS'(u_dut.u_timing.tim_x), 2 * S, W_SMP, v);
-      4: lanes_of(W_SMP_BUS'(u_dut.u_timing.tim_y), 2 * S, W_SMP, v);
+      0: lanes_of(W_SMP_BUS'(u_dut.ing_x), 2 * S, W_SMP, v);
+      1: lanes_of(W_SMP_BUS'(u_dut.ing_y), 2 * S, W_SMP, v);
+      2: v = '{int'(u_dut.ing_valid), int'(u_dut.ing_sat)};
+      3: lanes_of(W_SMP_BUS'(u_dut.tim_x), 2 * S, W_SMP, v);
+      4: lanes_of(W_SMP_BUS'(u_dut.tim_y), 2 * S, W_SMP, v);
       5:
       v = '{
-          int'(u_dut.u_timing.tim_tag),
-          int'(u_dut.u_timing.tim_freq_corr),
-          int'(u_dut.u_timing.tim_range_err),
-          int'(u_dut.u_timing.tim_status)
+          int'(u_dut.tim_tag),
+          int'(u_dut.synth_freq_corr),
+          int'(u_dut.tim_range_err),
+          int'(u_dut.tim_status)
       };
-      6: lanes_of(W_SMP_BUS'(u_dut.u_cdc.cdc_x), 2 * S, W_SMP, v);
-      7: lanes_of(W_SMP_BUS'(u_dut.u_cdc.cdc_y), 2 * S, W_SMP, v);
+      6: lanes_of(W_SMP_BUS'(u_dut.cdc_x), 2 * S, W_SMP, v);
+      7: lanes_of(W_SMP_BUS'(u_dut.cdc_y), 2 * S, W_SMP, v);
       8:
       v = '{
-          int'(u_dut.u_cdc.cdc_tag),
-          int'(u_dut.u_cdc.cdc_ted),
-          int'(u_dut.u_cdc.cdc_ted_valid),
-          int'(u_dut.u_cdc.cdc_bank_active)
+          int'(u_dut.cdc_tag),
+          int'(u_dut.cdc_ted),
+          int'(u_dut.cdc_ted_valid),
+          int'(u_dut.cdc_bank_active)
       };
-      9: lanes_of(W_SMP_BUS'(u_dut.u_equalizer.eq_x), 2 * P, W_SYM, v);
-      10: lanes_of(W_SMP_BUS'(u_dut.u_equalizer.eq_y), 2 * P, W_SYM, v);
-      11: v = '{int'(u_dut.u_equalizer.eq_tag), int'(u_dut.u_equalizer.eq_tap_rdata)};
-      12: lanes_of(W_SMP_BUS'(u_dut.u_freq.frq_x), 2 * P, W_SYM, v);
-      13: lanes_of(W_SMP_BUS'(u_dut.u_freq.frq_y), 2 * P, W_SYM, v);
+      9: lanes_of(W_SMP_BUS'(u_dut.eq_x), 2 * P, W_SYM, v);
+      10: lanes_of(W_SMP_BUS'(u_dut.eq_y), 2 * P, W_SYM, v);
+      11: v = '{int'(u_dut.eq_tag), int'(u_dut.eq_tap_rdata)};
+      12: lanes_of(W_SMP_BUS'(u_dut.frq_x), 2 * P, W_SYM, v);
+      13: lanes_of(W_SMP_BUS'(u_dut.frq_y), 2 * P, W_SYM, v);
       14: begin
-        v = '{int'(u_dut.u_freq.frq_tag), int'(u_dut.u_freq.frq_est)};
-        for (int k = 0; k < G; k++) v.push_back(int'(u_dut.u_freq.frq_ph[k*W_PH+:W_PH]));
+        v = '{int'(u_dut.frq_tag), int'(u_dut.frq_est)};
+        for (int k = 0; k < G; k++) v.push_back(int'(u_dut.frq_ph[k*W_PH+:W_PH]));
       end
-      15: lanes_of(W_SMP_BUS'(u_dut.u_cpr.cpr_x), 2 * P, W_SYM, v);
-      16: lanes_of(W_SMP_BUS'(u_dut.u_cpr.cpr_y), 2 * P, W_SYM, v);
+      15: lanes_of(W_SMP_BUS'(u_dut.cpr_x), 2 * P, W_SYM, v);
+      16: lanes_of(W_SMP_BUS'(u_dut.cpr_y), 2 * P, W_SYM, v);
       17:
-      v = '{int'(u_dut.u_cpr.cpr_tag), int'(u_dut.u_cpr.cpr_phase_x), int'(u_dut.u_cpr.cpr_phase_y)};
+      v = '{int'(u_dut.cpr_tag), int'(u_dut.cpr_phase_x), int'(u_dut.cpr_phase_y)};
       18: begin
-        v.push_back(int'(u_dut.u_cpr.cpr_err_valid));
-        lanes_of(W_SMP_BUS'(u_dut.u_cpr.cpr_err_x), 2 * G, W_ERR, v);
-        lanes_of(W_SMP_BUS'(u_dut.u_cpr.cpr_err_y), 2 * G, W_ERR, v);
+        v.push_back(int'(u_dut.cpr_err_valid));
+        lanes_of(W_SMP_BUS'(u_dut.cpr_err_x), 2 * G, W_ERR, v);
+        lanes_of(W_SMP_BUS'(u_dut.cpr_err_y), 2 * G, W_ERR, v);
       end
       19:
       v = '{
-          int'(u_dut.u_cpr.cpr_evm_valid),
-          int'(u_dut.u_cpr.cpr_evm_err_x),
-          int'(u_dut.u_cpr.cpr_evm_err_y),
-          int'(u_dut.u_cpr.cpr_evm_ref_x),
-          int'(u_dut.u_cpr.cpr_evm_ref_y)
+          int'(u_dut.cpr_evm_valid),
+          int'(u_dut.cpr_evm_err_x),
+          int'(u_dut.cpr_evm_err_y),
+          int'(u_dut.cpr_evm_ref_x),
+          int'(u_dut.cpr_evm_ref_y)
       };
-      20: lanes_of(W_SMP_BUS'(u_dut.u_frame.frm_x), 2 * P, W_SYM, v);
-      21: lanes_of(W_SMP_BUS'(u_dut.u_frame.frm_y), 2 * P, W_SYM, v);
+      20: lanes_of(W_SMP_BUS'(u_dut.frm_x), 2 * P, W_SYM, v);
+      21: lanes_of(W_SMP_BUS'(u_dut.frm_y), 2 * P, W_SYM, v);
       22:
       v = '{
-          int'(u_dut.u_frame.frm_tag),
-          int'(u_dut.u_frame.frm_found),
-          int'(u_dut.u_frame.frm_offset),
-          int'(u_dut.u_frame.frm_sf_bidx),
-          int'(u_dut.u_frame.frm_swap),
-          int'(u_dut.u_frame.frm_locked),
-          int'(u_dut.u_frame.frm_lost),
-          int'(u_dut.u_frame.frm_slip),
-          int'(u_dut.u_frame.frm_align_step),
-          int'(u_dut.u_frame.frm_align_dir),
-          int'(u_dut.u_frame.frm_pilot_err),
-          int'(u_dut.u_frame.frm_pilot_valid)
+          int'(u_dut.frm_tag),
+          int'(u_dut.frm_found),
+          int'(u_dut.frm_offset),
+          int'(u_dut.frm_sf_bidx),
+          int'(u_dut.frm_swap),
+          int'(u_dut.frm_locked),
+          int'(u_dut.frm_lost),
+          int'(u_dut.frm_slip_count),
+          int'(u_dut.frm_align_step),
+          int'(u_dut.frm_align_dir),
+          int'(u_dut.frm_pilot_err),
+          int'(u_dut.frm_pilot_valid)
       };
       23:
       v = '{
-          int'(u_dut.u_ctrl.seq_ing_apply),
-          int'(u_dut.u_ctrl.seq_tim_apply),
-          int'(u_dut.u_ctrl.seq_tag),
-          int'(u_dut.u_ctrl.seq_tim_loop_en),
-          int'(u_dut.u_ctrl.seq_delay_adj),
-          int'(u_dut.u_ctrl.seq_delay_adj_en),
-          int'(u_dut.u_ctrl.reg_tim_delay),
-          int'(u_dut.u_ctrl.reg_tim_phase),
-          int'(u_dut.u_ctrl.reg_tim_load),
-          int'(u_dut.u_ctrl.reg_cd_wr_en),
-          int'(u_dut.u_ctrl.reg_cd_wr_bank),
-          int'(u_dut.u_ctrl.reg_cd_wr_addr),
-          int'(u_dut.u_ctrl.reg_cd_wr_data),
-          int'(u_dut.u_ctrl.seq_eq_mode),
-          int'(u_dut.u_ctrl.seq_eq_init),
-          int'(u_dut.u_ctrl.seq_eq_swap),
-          int'(u_dut.u_ctrl.reg_eq_snap),
-          int'(u_dut.u_ctrl.reg_eq_tap_addr),
-          int'(u_dut.u_ctrl.seq_frq_mode),
-          int'(u_dut.u_ctrl.seq_frm_search),
-          int'(u_dut.u_ctrl.reg_frm_loss_n),
-          int'(u_dut.u_ctrl.seq_llr_en)
+          int'(u_dut.seq_ing_apply),
+          int'(u_dut.seq_tim_apply),
+          int'(u_dut.seq_tag),
+          int'(u_dut.seq_tim_loop_en),
+          int'(u_dut.seq_delay_adj),
+          int'(u_dut.seq_delay_adj_en),
+          int'(u_dut.reg_tim_delay),
+          int'(u_dut.reg_tim_phase),
+          int'(u_dut.reg_tim_load),
+          int'(u_dut.reg_cd_wr_en),
+          int'(u_dut.reg_cd_wr_bank),
+          int'(u_dut.reg_cd_wr_addr),
+          int'(u_dut.reg_cd_wr_data),
+          int'(u_dut.seq_eq_mode),
+          int'(u_dut.seq_eq_init),
+          int'(u_dut.seq_eq_swap),
+          int'(u_dut.reg_eq_snap),
+          int'(u_dut.reg_eq_tap_addr),
+          int'(u_dut.seq_frq_mode),
+          int'(u_dut.seq_frm_search),
+          int'(u_dut.reg_frm_loss_n),
+          int'(u_dut.seq_llr_en)
       };
-      24: for (int k = 0; k < CFG_WORDS; k++) v.push_back(int'(u_dut.u_ctrl.reg_stg_cfg >> (32 * k)));
-      25: v = '{int'(u_dut.u_demap.dmp_drop)};
+      24: for (int k = 0; k < CFG_WORDS; k++) v.push_back(int'(u_dut.reg_stg_cfg >> (32 * k)));
+      25: v = '{int'(u_dut.dmp_drop)};
       default: ;
     endcase
     count = v.size();
@@ -404,7 +404,7 @@ module tb_top;
     end
 
     // Stream rules: a held beat stays unchanged, the gap flag follows a drop
-    if (prev_tvalid && !prev_tready) begin
+    if (compare_on && prev_tvalid && !prev_tready) begin
       if (!m_axis_tvalid || m_axis_tdata != prev_tdata || m_axis_tuser != prev_tuser ||
           m_axis_tlast != prev_tlast) begin
         held_violations++;
@@ -412,11 +412,12 @@ module tb_top;
           $display("[%0d] held beat changed while TREADY was low", cycle);
       end
     end
-    if (u_dut.u_demap.dmp_drop) begin
+    if (compare_on && u_dut.dmp_drop) begin
       drops_seen++;
       expect_gap = 1;
     end
-    accepted = m_axis_tvalid && m_axis_tready;
+    // Flops start random, so the stream is judged only once the reset has been applied
+    accepted = compare_on && m_axis_tvalid && m_axis_tready;
     if (accepted) begin
       int bidx;
       bit gap;
@@ -485,6 +486,7 @@ module tb_top;
 
   `include "tb_top_apb.svh"
   `include "tb_top_tests.svh"
+  `include "tb_top_regs.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e";
@@ -512,6 +514,8 @@ module tb_top;
       "reset_core": run_reset_core();
       "reset_bus": run_reset_bus();
       "backpressure": run_backpressure();
+      "regs": run_regs();
+      "monitor": run_monitor();
       default: finish(1'b0, {"unknown test ", test_name});
     endcase
   end

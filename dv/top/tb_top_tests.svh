@@ -2,6 +2,12 @@
 
 localparam int LOCKED_STEP = 9;
 
+// ADC-to-LLR latency of the interface specification. It is counted from the ADC block that
+// holds the last symbol of an aligned block, so a superframe that starts inside an ADC block
+// leaves one cycle later when measured from its first symbol.
+localparam int SPEC_LATENCY = P == 128 ? 134 : (P == 64 ? 129 : 125);
+int spec_latency = SPEC_LATENCY;
+
 longint missing_blocks = 0;
 longint bubbles = 0;
 int planned_stall_cycles = 0;
@@ -22,6 +28,7 @@ endtask
 task automatic program_receiver(input int format);
   int coef[NFFT];
   int value;
+  int timing_dwell;
 
   // Identify the block
   apb_read(tb_reg("ID"), value);
@@ -42,18 +49,23 @@ task automatic program_receiver(input int format);
     apb_write(tb_reg("CFG_LABEL0") + 4 * k, msl_channel_label_word(channel, k));
   apb_write(tb_reg("CFG_MODE"), format | (2 << 4));
   apb_write(tb_reg("CFG_ING"), 8 | (8 << 8));
-  apb_write(tb_reg("CFG_TIM"), 18 | (26 << 8));
-  apb_write(tb_reg("CFG_EQ"), 8 | (8 << 8) | (8 << 16));
-  apb_write(tb_reg("CFG_FRQ"), 3 | (4 << 8) | (8 << 16));
+
+  // Five samples of common skew keep the ingest delay even, so the symbol centres land on
+  // even lanes where the Godard detector has its stable zero
+  for (int k = 0; k < 4; k++) apb_write(tb_reg("CFG_SKEW0") + 4 * k, 5 * 64);
+  apb_write(tb_reg("CFG_TIM"), 2 | (0 << 8));
+  apb_write(tb_reg("CFG_EQ"), 7 | (9 << 8) | (8 << 16));
+  apb_write(tb_reg("CFG_FRQ"), 6 | (4 << 8) | (8 << 16));
   apb_write(tb_reg("CFG_DMP_SCALE"), 16 | (16 << 8) | (16 << 16) | (16 << 24));
   apb_write(tb_reg("FRM_LOSS"), 4);
 
   // Dwell in bits 15:0 and timeout in bits 31:16, in cycles
+  timing_dwell = P == 128 ? 6000 : (P == 64 ? 3000 : 1000);
   apb_write(tb_reg("SEQ_STEP1") + 0, 4 | (2000 << 16));
-  apb_write(tb_reg("SEQ_STEP1") + 4, 200 | (400 << 16));
-  apb_write(tb_reg("SEQ_STEP1") + 8, 400 | (800 << 16));
-  apb_write(tb_reg("SEQ_STEP1") + 12, 200 | (400 << 16));
-  apb_write(tb_reg("SEQ_STEP1") + 16, 300 | (600 << 16));
+  apb_write(tb_reg("SEQ_STEP1") + 4, timing_dwell | ((2 * timing_dwell) << 16));
+  apb_write(tb_reg("SEQ_STEP1") + 8, 4000 | (8000 << 16));
+  apb_write(tb_reg("SEQ_STEP1") + 12, 1000 | (4000 << 16));
+  apb_write(tb_reg("SEQ_STEP1") + 16, 1000 | (4000 << 16));
   apb_write(tb_reg("SEQ_STEP1") + 20, 0 | ((5 * BLOCKS_PER_SF + 400) << 16));
   apb_write(tb_reg("SEQ_STEP1") + 24, 0 | (200 << 16));
   apb_write(tb_reg("SEQ_STEP1") + 28, 0 | ((4 * BLOCKS_PER_SF + 400) << 16));
@@ -94,12 +106,13 @@ endtask
 always @(posedge clk) begin
   static int last = -1;
   static bit was_valid = 1'b0;
-  if (m_axis_tvalid && m_axis_tready) begin
-    int bidx = int'(m_axis_tuser[TUSER_BIDX_LSB+:W_BIDX]);
+  if (compare_on && m_axis_tvalid && m_axis_tready) begin
+    int bidx;
+    bidx = int'(m_axis_tuser[TUSER_BIDX_LSB+:W_BIDX]);
     if (last >= 0) missing_blocks += (bidx - last - 1 + BLOCKS_PER_SF) % BLOCKS_PER_SF;
     last = bidx;
   end
-  if (was_valid && !m_axis_tvalid && rst_n) bubbles++;
+  if (compare_on && was_valid && !m_axis_tvalid && rst_n) bubbles++;
   was_valid = m_axis_tvalid;
 end
 
@@ -126,8 +139,11 @@ task automatic check_traffic(input int count, output string reason);
   else if (latency_count == 0) reason = "latency not measured";
   else if (latency_min != latency_max) reason = $sformatf("latency varies from %0d to %0d", latency_min, latency_max);
   else if (latency_max > 600) reason = $sformatf("latency %0d cycles above 600", latency_max);
+  else if (latency_min != spec_latency && latency_min != spec_latency + 1)
+    reason = $sformatf("latency %0d cycles, specified %0d (or one more)", latency_min, spec_latency);
   else if (held_violations != 0) reason = "held beat changed";
   else if (gap_errors != 0) reason = "gap flag wrong";
+  else if (input_stalls != 0) reason = $sformatf("%0d cycles without ADC samples", input_stalls);
 endtask
 
 task automatic start_traffic();
