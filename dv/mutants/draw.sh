@@ -17,7 +17,6 @@ test_for() {
     rtl/ingest/*) echo ingest_p32 ;;
     rtl/timing/*) echo timing_p32 ;;
     rtl/cdc/msl_fft_*) echo fft_p32 ;;
-    rtl/cdc/msl_cdc_ted*) echo cdc_ted_small ;;
     rtl/cdc/*) echo cdc_p32 ;;
     rtl/equalizer/*) echo eq_random_p32 ;;
     rtl/freq/*) echo freq_random_p32 ;;

@@ -3,6 +3,7 @@
 # Usage: dv/mutants/equiv.sh ID BUILD [YOSYS_SETUP]
 # Proves with eqy that the module of row ID is unchanged by its mutant in one build
 # configuration. YOSYS_SETUP is run in both designs before prep (chparam, defines by blackbox).
+# MUTANT_NOMATCH lists gold signals that must not become cut points between partitions.
 set -euo pipefail
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 id=$1
@@ -16,6 +17,7 @@ row=$(awk -F'\t' -v id="$id" '$1 == id' "$repo/dv/mutants/mutants.tsv")
 IFS=$'\t' read -r _ _ file line _ _ _ old new _ <<<"$row"
 module=$(basename "$file" .v)
 defines=${MUTANT_DEFINES:-}
+read -ra nomatch <<<"${MUTANT_NOMATCH:-}"
 
 # Write the gold and the mutated file
 rm -rf "$work"; mkdir -p "$work"
@@ -28,21 +30,41 @@ at=$(OLD="$old" awk -v want="$line" 'BEGIN { old = ENVIRON["OLD"] }
 NEW="$new" LINE="$at" perl -pe 'if ($. == $ENV{LINE}) { s/^(\s*).*$/$1$ENV{NEW}/ }' "$work/gold.v" >"$work/gate.v"
 diff "$work/gold.v" "$work/gate.v" || true
 
+# Collect the files of the submodules, which are read unchanged into both designs
+declare -A seen
+queue=("$repo/$file")
+depends=()
+while [ ${#queue[@]} -gt 0 ]; do
+  current=${queue[0]}; queue=("${queue[@]:1}")
+  for sub in $(grep -oE '^\s*msl_[a-z0-9_]+\s*(#|[a-z_]+\s*\()' "$current" | grep -oE 'msl_[a-z0-9_]+' | sort -u); do
+    [ -n "${seen[$sub]:-}" ] && continue
+    seen[$sub]=1
+    path=$(ls "$repo"/rtl/*/"$sub.v" 2>/dev/null | head -1)
+    [ -n "$path" ] || { echo "$id: no file for submodule $sub"; exit 1; }
+    depends+=("$path"); queue+=("$path")
+  done
+done
+[ ${#depends[@]} = 0 ] || echo "$id: submodules read from ${depends[*]#$repo/}"
+
 # Compare the two in eqy
 # The sat strategy passed a mutant that a miter shows to differ, so every partition goes to sby.
+# Unmatched gold signals keep their logic inside one partition. A difference that needs an
+# unreachable value there (a squared radius that is no sum of two squares) is then proved away.
 read="read_verilog -sv $defines -I$repo/rtl/include -I$repo/rtl/include/$build"
 cat >"$work/$id.eqy" <<EOF
 [gold]
-$read $work/gold.v
+$read $work/gold.v ${depends[*]}
 $setup
 prep -top $module
 memory_map
 
 [gate]
-$read $work/gate.v
+$read $work/gate.v ${depends[*]}
 $setup
 prep -top $module
 memory_map
+
+$([ ${#nomatch[@]} -gt 0 ] && echo "[match $module]" && printf 'gold-nomatch %s\n' "${nomatch[@]}")
 
 [strategy sby]
 use sby
@@ -51,7 +73,7 @@ engine smtbmc yices
 EOF
 echo "$id: proving $module ($build build) with eqy"
 cd "$work"
-if eqy -f "$id.eqy" >eqy.log 2>&1 && grep -q 'Successfully proved' eqy.log; then
+if eqy -j "${EQY_JOBS:-1}" -f "$id.eqy" >eqy.log 2>&1 && grep -q 'Successfully proved' eqy.log; then
   echo "$id: equivalent in the $build build"
 else
   tail -20 eqy.log

@@ -1,32 +1,45 @@
 #!/usr/bin/env bash
 # Mutant runner
 # Usage: dv/mutants/run.sh [ID ...]
-# Environment: MUTANT_DIR (work folder), JOBS (Verilator jobs per mutant), MUTANT_PARALLEL,
+# Environment: MUTANT_DIR (work folder), JOBS (compile jobs in all), MUTANT_PARALLEL (copies at
+# a time), MUTANT_REV (copy this git revision instead of the working tree),
 # MUTANT_TIMEOUT (seconds per simulation), MUTANT_BUILD_TIMEOUT (seconds per mutant)
 set -u -o pipefail
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
 work=${MUTANT_DIR:-$repo/build/mutants}
 case "$work" in /*) ;; *) work="$repo/$work" ;; esac
-jobs=${JOBS:-2}
-parallel=${MUTANT_PARALLEL:-4}
+total_jobs=${JOBS:-2}
+parallel=${MUTANT_PARALLEL:-2}
+revision=${MUTANT_REV:-}
+
+# Split the job budget over the copies, so that JOBS is what the machine sees
+jobs=$((total_jobs / parallel))
+[ "$jobs" -ge 1 ] || jobs=1
 sim_limit=${MUTANT_TIMEOUT:-600}
 wall_limit=${MUTANT_BUILD_TIMEOUT:-2400}
 results="$work/results.tsv"
+command -v /usr/bin/time >/dev/null || { echo "missing tool: /usr/bin/time"; exit 1; }
 mkdir -p "$work/logs"
 
-# Compile each copy at -O0, because the C++ compile dominates a mutant and the runs are short
-printf '#!/bin/sh\nexec g++ "$@" -O0\n' >"$work/cxx"
-chmod +x "$work/cxx"
-export MAKEFLAGS="CXX=$work/cxx"
+# Compile each copy at -O0, because the C++ compile dominates a mutant and the runs are short.
+# The Verilator runtime and the C model are the same in every copy, so their objects are kept
+# under the hash of their preprocessed text and reused. The Verilator output is never reused.
+export MAKEFLAGS="CXX=$repo/dv/mutants/cxx.sh"
+export MUTANT_OBJECTS="$work/objects" MUTANT_COPIES="$work"
+rm -rf "$MUTANT_OBJECTS"
 : >"$results"
 start=$(date +%s)
 
 trim() { local s="$1"; s="${s#"${s%%[![:space:]]*}"}"; printf '%s' "${s%"${s##*[![:space:]]}"}"; }
 
-# Copy the tree without build output
+# Copy the tree without build output, or one committed revision of it
 make_copy() {
   rm -rf "$1"; mkdir -p "$1"
+  if [ -n "$revision" ]; then
+    git -C "$repo" archive "$revision" | tar -xf - -C "$1"
+    return
+  fi
   (cd "$repo" && git ls-files -co --exclude-standard | grep -v '^build/' | while read -r f; do
     [ -e "$f" ] && echo "$f"; done | tar -cf - -T -) | tar -xf - -C "$1"
 }
@@ -43,8 +56,8 @@ find_line() {
 # Build and run one test on one copy, then print its verdict
 run_test() {
   local copy=$1 test=$2 out sim
-  out=$(cd "$copy" && timeout "$wall_limit" dv/run_tests.sh --build-dir build --jobs "$jobs" \
-    --timeout "$sim_limit" "$test" 2>&1)
+  out=$(cd "$copy" && /usr/bin/time -f '%e %U %S' -o "$copy/time" timeout "$wall_limit" \
+    dv/run_tests.sh --build-dir build --jobs "$jobs" --timeout "$sim_limit" "$test" 2>&1)
   local rc=$?
   echo "$out" >"$copy/run.log"
   sim=$(ls "$copy"/build/*/run/"$test"/sim.log 2>/dev/null | head -1)
@@ -63,13 +76,22 @@ run_test() {
   fi
 }
 
+# Report wall and processor seconds of one copy, from the last line that time writes
+cost_of() {
+  if [ -s "$1/time" ]; then
+    tail -n 1 "$1/time" | awk '{ printf "%d s wall, %d s cpu", $1, $2 + $3 }'
+  else
+    echo "no time"
+  fi
+}
+
 # Run one row: copy, mutate, test
 mutant_job() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy="$work/$1" at current indent verdict
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy="$work/$1" at current indent verdict cost
   make_copy "$copy"
   at=$(find_line "$copy/$file" "$old" "$line")
   if [ -z "$at" ]; then
-    printf '%s\tgone\t%s\tline not found: %s\n' "$id" "$test" "$old" >>"$results"
+    printf '%s\tgone\t%s\tno time\tline not found: %s\n' "$id" "$test" "$old" >>"$results"
     echo "$id: line gone"; rm -rf "$copy"; return
   fi
   current=$(sed -n "${at}p" "$copy/$file")
@@ -77,6 +99,7 @@ mutant_job() {
   NEW="$indent$new" LINE="$at" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
   echo "$id: $file:$at, $test"
   verdict=$(run_test "$copy" "$test")
+  cost=$(cost_of "$copy")
   cp "$copy/run.log" "$work/logs/$id.run.log"
   cp "$copy"/build/*/run/"$test"/sim.log "$work/logs/$id.sim.log" 2>/dev/null
   cp "$copy"/build/*/*.build.log "$work/logs/" 2>/dev/null
@@ -84,20 +107,21 @@ mutant_job() {
     fail*) verdict="killed	${verdict#fail	}" ;;
     pass*) verdict="survived	" ;;
   esac
-  printf '%s\t%s\t%s\n' "$id" "${verdict%%	*}" "$test	${verdict#*	}" >>"$results"
-  echo "$id: ${verdict%%	*} ${verdict#*	}"
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "${verdict%%	*}" "$test" "$cost" "${verdict#*	}" >>"$results"
+  echo "$id: ${verdict%%	*} ${verdict#*	} ($cost)"
   rm -rf "$copy"
 }
 
 # Run one test on the unchanged tree, so that a kill means something
 baseline_job() {
-  local test=$1 copy="$work/base-$1" verdict
+  local test=$1 copy="$work/base-$1" verdict cost
   make_copy "$copy"
   echo "baseline: $test"
   verdict=$(run_test "$copy" "$test")
+  cost=$(cost_of "$copy")
   cp "$copy/run.log" "$work/logs/base-$test.run.log"
-  printf 'base\t%s\t%s\t%s\n' "${verdict%%	*}" "$test" "${verdict#*	}" >>"$results"
-  echo "baseline $test: ${verdict%%	*}"
+  printf 'base\t%s\t%s\t%s\t%s\n' "${verdict%%	*}" "$test" "$cost" "${verdict#*	}" >>"$results"
+  echo "baseline $test: ${verdict%%	*} ($cost)"
   rm -rf "$copy"
 }
 
@@ -118,7 +142,11 @@ while IFS=$'\t' read -r id unit file line class ci test old new note; do
   rows+=("$id	$file	$line	$(trim "$old")	$(trim "$new")	$test")
 done <"$table"
 tests=$(printf '%s\n' "${rows[@]}" | cut -f6 | sort -u)
-echo "mutants: ${#rows[@]} rows on $(echo "$tests" | wc -w) tests, $parallel at a time"
+if [ -n "$revision" ]; then
+  git -C "$repo" rev-parse --verify -q "$revision^{commit}" >/dev/null || { echo "unknown revision $revision"; exit 1; }
+  echo "mutants: copies of revision $(git -C "$repo" rev-parse --short "$revision")"
+fi
+echo "mutants: ${#rows[@]} rows on $(echo "$tests" | wc -w) tests, $parallel copies at a time, $jobs compile jobs each"
 
 # Run baselines first, then the rows, a few at a time
 running=0
@@ -141,7 +169,8 @@ wait
 killed=0; survived=0; errors=0; gone=0
 summary="$work/summary.tsv"
 : >"$summary"
-while IFS=$'\t' read -r id verdict test detail; do
+cpu=$(awk -F'\t' '{ split($4, part, " "); total += part[4] } END { print total + 0 }' "$results")
+while IFS=$'\t' read -r id verdict test cost detail; do
   [ "$id" = base ] && continue
   base=$(awk -F'\t' -v t="$test" '$1 == "base" && $3 == t { print $2 }' "$results")
   if [ "$verdict" = killed ] && [ "$base" != pass ]; then
@@ -153,8 +182,8 @@ while IFS=$'\t' read -r id verdict test detail; do
     gone) gone=$((gone + 1)) ;;
     *) errors=$((errors + 1)) ;;
   esac
-  printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$detail" >>"$summary"
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$cost" "$detail" >>"$summary"
 done < <(sort "$results")
 column -t -s $'\t' "$summary"
-echo "mutants: $killed killed, $survived survived, $errors errors, $gone gone, $equivalent equivalent, $waived waived in $(($(date +%s) - start)) s"
+echo "mutants: $killed killed, $survived survived, $errors errors, $gone gone, $equivalent equivalent, $waived waived in $(($(date +%s) - start)) s wall, $cpu s cpu"
 [ $survived = 0 ] && [ $errors = 0 ] && [ $gone = 0 ]
