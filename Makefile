@@ -7,16 +7,12 @@ BUILD_DIR ?= build
 TEST ?=
 export TMPDIR := /tmp
 
-.PHONY: all test test-full sim lint elab formal mutants clean
+.PHONY: all test sim lint elab formal mutants accuracy acquisition synth clean
 
 all: lint elab formal test
 
-# Run the regression without the slow builds of dv/slow_tests.list
-test:
-	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS) --skip-slow
-
 # Run every registered test
-test-full:
+test:
 	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS)
 
 # Run the tests named in TEST
@@ -54,9 +50,54 @@ formal:
 	  grep -q 'DONE (PASS' $(BUILD_DIR)/formal/$$j/logfile.txt; \
 	done
 
-# Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test
+# Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test, JOBS shared by the copies
+MUTANT_PARALLEL ?= 2
 mutants:
-	MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants JOBS=$(JOBS) dv/mutants/run.sh $(MUTANTS)
+	MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants JOBS=$(JOBS) MUTANT_PARALLEL=$(MUTANT_PARALLEL) \
+	  dv/mutants/run.sh $(MUTANTS)
+
+# Measure the fixed-point receiver model against its floating-point twin in both builds
+accuracy:
+	@mkdir -p $(BUILD_DIR)/accuracy; set -e; \
+	gcc -O2 -ffunction-sections -fdata-sections -Wl,--gc-sections -DMSL_ACCURACY_MAIN \
+	  -Idv/model -Idv/channel -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd \
+	  dv/units/model_rx/test_rx_accuracy.c dv/model/*.c dv/channel/msl_channel.c -lm \
+	  -o $(BUILD_DIR)/accuracy/rx_accuracy; \
+	pids=""; for p in 128 64; do \
+	  echo "accuracy sweep of P = $$p started, $${SUPERFRAMES:-40} superframes per point"; \
+	  ( set -o pipefail; $(BUILD_DIR)/accuracy/rx_accuracy $$p $${SUPERFRAMES:-40} $${WARMUP:-8192} $${DRAW:-0} 2>&1 | \
+	    tee $(BUILD_DIR)/accuracy/p$$p.log ) & \
+	  pids="$$pids $$!"; \
+	done; rc=0; for p in $$pids; do wait $$p || rc=1; done; \
+	cat $(BUILD_DIR)/accuracy/p128.log $(BUILD_DIR)/accuracy/p64.log >$(BUILD_DIR)/accuracy/sweep.log; \
+	$${PYTHON:-python3} dv/units/model_rx/ber_theory.py --log $(BUILD_DIR)/accuracy/sweep.log || rc=1; \
+	exit $$rc
+
+# Measure cold start and relock of the chained model in both builds and print the table
+acquisition:
+	@mkdir -p $(BUILD_DIR)/acquisition; set -e; \
+	gcc -O2 -ffunction-sections -fdata-sections -Wl,--gc-sections -DMSL_ACQUIRE_MAIN \
+	  -Idv/model -Idv/channel -Isw/include -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd \
+	  dv/units/acquire/test_acquire.c dv/model/*.c dv/channel/msl_channel.c -lm \
+	  -o $(BUILD_DIR)/acquisition/acquire; \
+	pids=""; for p in 128 64; do \
+	  echo "acquisition runs of P = $$p started"; \
+	  log=$(BUILD_DIR)/acquisition/p$$p.log; rm -f $$log; \
+	  ( rc=0; for s in sweep relock loops; do \
+	      ( set -o pipefail; $(BUILD_DIR)/acquisition/acquire $$p $$s 2>&1 | tee -a $$log | \
+	        { grep --line-buffered -E '^(cold|signal|timing|clock|drift|slips|exchanged|pass|FAIL)' || true; } | \
+	        sed -u "s/^/[P = $$p] /" ) || rc=1; \
+	    done; exit $$rc ) & \
+	  pids="$$pids $$!"; \
+	done; rc=0; for p in $$pids; do wait $$p || rc=1; done; \
+	echo "| Build | Case | Offset | Symbols to first valid LLR | Relock symbols | BER after lock | Model time |"; \
+	echo "|---|---|---|---|---|---|---|"; \
+	grep -h '^ROW' $(BUILD_DIR)/acquisition/p128.log $(BUILD_DIR)/acquisition/p64.log | sed 's/^ROW //'; \
+	exit $$rc
+
+# Synthesize each unique module of the shipped builds on ASAP7 and time it at the slow corner
+synth:
+	python3 syn/run_synth.py --out $(BUILD_DIR)/synth --jobs $(JOBS) $(BUILDS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -79,16 +79,21 @@ make lint elab formal test
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the large and small builds |
 | `make elab` | Yosys reads each build, rejects latches and runs `check -assert` |
 | `make formal` | SymbiYosys proofs of the sequencer and the commit registers |
-| `make test` | The tests of `dv/tests.list` except those in `dv/slow_tests.list` |
-| `make test-full` | Every test of `dv/tests.list` |
+| `make test` | Every test of `dv/tests.list`, both full-width builds included |
 | `make sim TEST="name ..."` | The named tests |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
+| `make accuracy` | The fixed-point receiver model against its floating-point twin, both builds, with SciPy's erfc theory |
+| `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds |
+| `make synth` | Yosys synthesis of every unique module onto ASAP7 and OpenSTA timing at 480 MHz |
 
 The testbenches are SystemVerilog run by Verilator, and the expected values
 come from the bit-exact C model in `dv/model/` over DPI. The channel generator
-is in `dv/channel/`. `.ci/run` installs the Debian packages it needs
-(`python3-numpy`, `python3-scipy`) and runs the test command. Verilator 5.052,
-slang, Yosys with `read_slang` and SymbiYosys are expected on the path.
+is in `dv/channel/`. Verilator compiles the repeated modules once each as
+hierarchical blocks (`dv/verilator/hier.vlt`), so the full-width builds are
+simulated without RTL changes. `.ci/run` installs the Debian packages it needs
+(`time`, `ccache`, `python3-numpy`, `python3-scipy`) and runs the test command
+with the system Python, which has SciPy. Verilator 5.052, slang, Yosys with
+`read_slang` and SymbiYosys are expected on the path.
 
 Only Verilator waivers are in `rtl/lint/waivers.vlt`. Every module includes
 the whole localparam set of its build, so unused parameters are waived.
@@ -97,48 +102,72 @@ the whole localparam set of its build, so unused parameters are waived.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| ADC-to-LLR latency | 134 cycles large, 129 small, summed from the unit latencies; not yet measured end to end (limit 600) | unit tests, `make test` |
+| ADC-to-LLR latency, end to end at the ports | 126 cycles at P = 32, the same for every block of the run (125 from the ADC block that holds the last symbol of an aligned block, limit 600) | `top_e2e_p32`, `make test` |
+| End-to-end QPSK, clean channel, cold start, frame at symbol 1234 | 0 bit errors in 94,488 payload bits, every LLR and every unit boundary equal to the chained model | `top_e2e_p32`, `make test` |
 | Equalizer update loop | 45 cycles large, 46 small, 48 at P = 32 (limit 64) | `eq_dd_*`, `make test` |
+| Equalizer update loop, output block to first output on new taps, chained model | 53 cycles large, 54 small, 56 at P = 32 (limit 64) | `make acquisition` |
 | CPR fixed-point penalty against its floating-point twin | at most 0.09 dB at BER 1e-2, every format, A = 96, 200 kHz | `model_cpr_accuracy`, `make test` |
+| Receiver model penalty against its floating-point twin, equalizer to LLRs, A = 96, 200 kHz | at most 0.21 dB at BER 1e-2 (32QAM, large build), every format in both builds (limit 0.3) | `make accuracy` |
 | FFT against NumPy at N = 128 | worst error 1.34 LSB, rms 0.39 (bound 8.45 and 1.0) | `fft_p32`, `make test` |
+| Constant-twiddle FFT, one 512-point transform | 766 of 2,304 butterflies without multipliers; 11.35 million cells before, about 4.2 million after (estimate from 240 synthesized butterflies) | `make synth` (partial run) |
+
+The penalties of `make accuracy` per format and build, with their 95%
+intervals, are in `doc/verification.rst`.
 
 ## Known issues
 
-- The end-to-end run of the top level has not passed. `top_e2e_p32` failed
-  in its first cycles on the frame checker's `a_slip_aligned`, which fires
-  before the first reset because the reset synchronizer flops start random.
-  The frame checker does not yet wait for the first reset as the ingest and
-  timing checkers do. `top_e2e_small`,
-  `top_e2e_large`, `top_reset_core_p32`, `top_reset_bus_p32` and
-  `top_backpressure_p32` have never run. All six are in
-  `dv/slow_tests.list`, because one top-level build takes about 30 minutes
-  even at P = 32.
-- The full-width dispersion unit is unverified. `fft_large`, `fft_small`,
-  `cdc_large`, `cdc_small`, `cdc_ted_large` and `cdc_ted_small` have never
-  run, because each build takes well over 10 minutes. They are in
-  `dv/slow_tests.list`. The same testbenches pass at P = 32.
-- `demap_small` passed once but is in `dv/slow_tests.list`, because Verilator
-  compiles each demapper lane separately and the build takes 24 minutes. No
-  large-build demapper test exists.
-- The ADC-to-LLR latency, the accuracy of the whole model against its
-  floating-point twin, the reconfiguration and the acquisition targets are
-  not measured yet.
-- Mutants are not part of CI yet. Of the 29 rows of `dv/mutants/mutants.tsv`
-  that `make mutants` runs, the first run killed 20 and 9 survived: 3 are
-  proved equivalent by eqy, m01 is waived, m10 is killed by another test
-  named in its row, and m18, m22, m23 and m24 are still open
-  (`dv/mutants/results.rst`). Row m20 has no test that fits the CI budget and
-  has not run.
-- Not built yet: `make coverage`, `make synth`, `make pnr`, formal proofs
-  beyond the control unit, and the closed timing loop at RTL level.
-- Corner cases not yet tested: a format switch in the same superframe as a
-  cycle slip, a dispersion-bank swap at both offset limits with the
-  delay-keeping linear phase, and frequency offset at the range edge through
-  the whole receiver.
+- `top_e2e_small` and `top_e2e_large` have not completed a run. Only the
+  P = 32 end-to-end run has passed, so the latency is measured at P = 32
+  only.
+- `top_reset_core_p32`, `top_reset_bus_p32`, `top_backpressure_p32`,
+  `top_regs_p32` and `top_monitor_p32` have not completed a run since the
+  end-to-end flow first locked. The large-build reset, backpressure, register
+  and monitor tests are not written yet.
+- `fft_small`, `fft_large`, `cdc_small`, `cdc_large` and `cdc_ted_large` have
+  not completed a run, because their builds took 45 to 90 minutes each on the
+  loaded machine. `cdc_ted_small`, `demap_small` and `demap_large` passed.
+- The listed tests above, `cpr_pairs_small`, `acquire_large` and
+  `acquire_small` are in `dv/known_failures.list`. `cpr_pairs_small` agrees
+  with the model on every block, but one short 32QAM segment at A = 32
+  reaches an error-to-reference ratio of 0.0217 against the testbench limit of
+  0.02. The two acquisition tests missed 2,000,000 symbols before the frame
+  unit reported `frm_sf_bidx` as a block count, and have not run since.
+- Acquisition (`make acquisition`) has run only with the block-count fix in a
+  scratch copy of the frame model: cold start took 1.85 to 1.86 million
+  symbols in the large build and 0.67 to 0.69 million in the small build at
+  -2.5, 0 and +2.5 GHz. The large build has a 7% margin, because the timing
+  loop cannot hold a 20 ppm offset until the integral path has pulled in.
+- Relock after a timing range error never completes, because the NCO stays
+  at the range edge and the next alignment step clamps again.
+- X and Y exchanged by the channel never give a valid stream, because
+  `seq_eq_swap` is a level in the sequencer and a pulse in the equalizer.
+- The top-level RTL acquisition, closed-loop and reconfiguration flows, every
+  format at the top level, and the phase-continuity and same-setting
+  invariants as bound checkers are not written yet.
+- `make synth` has not completed for either build. The recorded run finished
+  9 of 34 large-build runs, so build totals and most units are not timed.
+  `msl_fft_bfly_const` with the twiddle (16'hd766, 16'hce87), SHIFT = 1, misses
+  480 MHz by 24.2 ps from `b_re` to the product register. Slacks are before
+  placement and without wire parasitics.
+- `make coverage`, `make pnr` and formal proofs beyond the control unit are
+  not built.
+- Mutants are not part of CI yet. The mutant rows run by `make mutants` were
+  last measured at about 3,150 processor seconds. 23 rows are killed, m01 by
+  `ram_macro` and m20 by `cdc_p32`, five are proved equivalent, and m23 is
+  waived (`dv/mutants/results.rst`).
+- The whole-model accuracy starts at the equalizer input. Ingest, timing and
+  dispersion compensation are not in that chain, so their rounding is not
+  part of the figure.
+- A CI run of `make test` on two cores has not been timed. The processor time
+  of the full regression is dominated by the FFT-heavy testbench builds.
 - slang `-Weverything` reports sign-conversion and mixed-width warnings in
   several units. Lint runs slang with `-Wextra`.
-- The ASAP7 macro branch of the RAM wrappers has never been simulated.
+- The RAM macro models return old data when a read and a write hit the same
+  word on one edge, because the macro libraries do not specify it.
 - Only 6 bits of the timing phase reach the interpolator (1/64 sample).
 - The CPR window checks the epoch by parity, so it is exact only when commits
   are at least 8 sub-blocks apart, which the commit controller guarantees.
-- Two slips inside one block give one `frm_slip` pulse.
+- The pilot vote sees only the net turn between pilots, so two slips in one
+  pilot period give one correction, or none when they cancel.
+- The pilot error counts of `top_monitor_p32` are checked against the model,
+  because the channel generator cannot flip chosen pilots.
