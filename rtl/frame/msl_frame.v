@@ -548,7 +548,10 @@ module msl_frame (
   reg [W_BIDX-1:0] countdown;
   reg [3:0] misses;
   wire [W_LANE-1:0] hit_offset;
+  // The block count is 0 to 2, so only its two low bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [W_LANE+1:0] hit_back;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] loss_limit;
   wire repeat_hit;
   wire sync_check;
