@@ -116,9 +116,14 @@ intervals, are in `doc/verification.rst`.
 
 ## Known issues
 
-- `top_e2e_small` and `top_e2e_large` have not completed a run. Only the
-  P = 32 end-to-end run has passed, so the latency is measured at P = 32
-  only.
+- `top_e2e_small` fails. It locks and every LLR beat equals the chained
+  model, but the carrier-recovery Y boundary (`cpr_y`, `cpr_phase_y`) and
+  `frm_y` differ from the model from the first compared block, and the bit
+  error count is wrong because the testbench pairs received and sent
+  superframes on the first superframe-start beat, which at P = 64 and above
+  carries only sync symbols. `cpr_random_small` passes with the same build
+  options, so the difference is not in the unit alone. `top_e2e_large` has
+  not completed a run. The latency is therefore measured at P = 32 only.
 - `top_reset_core_p32`, `top_reset_bus_p32`, `top_backpressure_p32`,
   `top_regs_p32` and `top_monitor_p32` have not completed a run since the
   end-to-end flow first locked. The large-build reset, backpressure, register
