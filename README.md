@@ -116,14 +116,20 @@ intervals, are in `doc/verification.rst`.
 
 ## Known issues
 
-- `top_e2e_small` fails. It locks and every LLR beat equals the chained
-  model, but the carrier-recovery Y boundary (`cpr_y`, `cpr_phase_y`) and
-  `frm_y` differ from the model from the first compared block, and the bit
-  error count is wrong because the testbench pairs received and sent
-  superframes on the first superframe-start beat, which at P = 64 and above
-  carries only sync symbols. `cpr_random_small` passes with the same build
-  options, so the difference is not in the unit alone. `top_e2e_large` has
-  not completed a run. The latency is therefore measured at P = 32 only.
+- The carrier-recovery phase of the RTL can differ from the model by a
+  whole quadrant from reset on. The window sums (`msl_cpr_window`,
+  `msl_cpr_cov`) are not reset, so the first valid windows after reset mix in
+  the random start values, and the unwrap carries the resulting quadrant for
+  good. The pilots remove it, so the LLRs still equal the model, but the
+  `cpr_y`, `cpr_phase_y` and `frm_y` boundaries differ. This fails
+  `top_e2e_small` and `top_reset_core_p32` (seed-dependent; `top_e2e_p32`
+  passes). The planned fix is to reset the window sums, which the model
+  already assumes.
+- The top-level testbench pairs received and sent superframes on the first
+  superframe-start beat, which at P = 64 and above carries only sync
+  symbols, so the bit error count of `top_e2e_small` is wrong.
+  `top_e2e_large` has not completed a run. The latency is therefore measured
+  at P = 32 only.
 - `top_reset_core_p32`, `top_reset_bus_p32`, `top_backpressure_p32`,
   `top_regs_p32` and `top_monitor_p32` have not completed a run since the
   end-to-end flow first locked. The large-build reset, backpressure, register
