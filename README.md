@@ -105,7 +105,7 @@ the whole localparam set of its build, so unused parameters are waived.
 | ADC-to-LLR latency, end to end at the ports | 126 cycles at P = 32, the same for every block of the run (125 from the ADC block that holds the last symbol of an aligned block, limit 600) | `top_e2e_p32`, `make test` |
 | End-to-end QPSK, clean channel, cold start, frame at symbol 1234 | 0 bit errors in 94,488 payload bits, every LLR and every unit boundary equal to the chained model | `top_e2e_p32`, `make test` |
 | Equalizer update loop | 45 cycles large, 46 small, 48 at P = 32 (limit 64) | `eq_dd_*`, `make test` |
-| Equalizer update loop, output block to first output on new taps, chained model | 53 cycles large, 54 small, 56 at P = 32 (limit 64) | `make acquisition` |
+| Equalizer update loop, output block to first output on new taps, chained model | 53 cycles large, 54 small, 56 at P = 32 (limit 64), measured with the frame block-count change in a scratch copy before it landed | `make acquisition` |
 | CPR fixed-point penalty against its floating-point twin | at most 0.09 dB at BER 1e-2, every format, A = 96, 200 kHz | `model_cpr_accuracy`, `make test` |
 | Receiver model penalty against its floating-point twin, equalizer to LLRs, A = 96, 200 kHz | at most 0.21 dB at BER 1e-2 (32QAM, large build), every format in both builds (limit 0.3) | `make accuracy` |
 | FFT against NumPy at N = 128 | worst error 1.34 LSB, rms 0.39 (bound 8.45 and 1.0) | `fft_p32`, `make test` |
