@@ -144,7 +144,7 @@ static void test_demap(int p) {
                         bits[fmt], (uint32_t)labels[n]);
     }
     for (cycle = 0; cycle < 24; cycle++) {
-      in.frm_tag = (1 << MSL_TAG_VALID) | (cycle == 0 ? 1 << MSL_TAG_COMMIT : 0);
+      in.frm_tag = (1 << MSL_TAG_VALID) | (1 << MSL_TAG_ALIGNED) | (cycle == 0 ? 1 << MSL_TAG_COMMIT : 0);
       for (lane = 0; lane < 2 * p; lane++) {
         int u, v;
         int *bus = (lane & 1) ? in.frm_y : in.frm_x;
