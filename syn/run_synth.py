@@ -34,8 +34,7 @@ BOXES = [
     "msl_ing_lane",
     "msl_ing_gs",
     "msl_tim_lane",
-    "msl_fft_bfly_const",
-    "msl_fft_bfly_trivial",
+    "msl_fft_bfly",
     "msl_cdc_cmul",
     "msl_cdc_coef",
     "msl_cdc_ted",
@@ -377,7 +376,7 @@ def synthesize(build, key, name, work, lib_dir):
     return record
 
 
-BATCH = ["msl_fft_bfly_const", "msl_fft_bfly_trivial"]
+BATCH = []
 BATCH_SIZE = 48
 
 

@@ -1,7 +1,5 @@
 +incdir+rtl/cdc
 rtl/cdc/msl_fft_bfly.v
-rtl/cdc/msl_fft_bfly_trivial.v
-rtl/cdc/msl_fft_bfly_const.v
 rtl/cdc/msl_fft_stage.v
 rtl/cdc/msl_fft_core.v
 rtl/cdc/msl_cdc_coef.v

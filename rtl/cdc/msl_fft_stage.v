@@ -15,8 +15,6 @@ module msl_fft_stage (
   localparam integer W_DATA = 16;
   localparam integer W_CPLX = 2 * W_DATA;
   localparam integer TABLE_LOG2 = 9;
-  localparam [W_CPLX-1:0] TWIDDLE_ONE = {16'h0000, 16'h4000};
-  localparam [W_CPLX-1:0] TWIDDLE_MINUS_J = {16'hc000, 16'h0000};
 
   `include "msl_fft_twiddle.vh"
 
@@ -34,39 +32,21 @@ module msl_fft_stage (
       localparam integer BOT = TOP + HALF;
       localparam [W_CPLX-1:0] TWIDDLE = fft_twiddle(OFFSET << (TABLE_LOG2 - 1 - STAGE));
 
-      // Drop the multipliers where the twiddle is 1 or -j
-      if (TWIDDLE == TWIDDLE_ONE || TWIDDLE == TWIDDLE_MINUS_J) begin : g_trivial
-        msl_fft_bfly_trivial #(
-            .SHIFT (SHIFT),
-            .ROTATE((TWIDDLE == TWIDDLE_MINUS_J) ? 1 : 0)
-        ) u_bfly (
-            .clk   (clk),
-            .a_re  (stage_in[TOP*W_CPLX+:W_DATA]),
-            .a_im  (stage_in[TOP*W_CPLX+W_DATA+:W_DATA]),
-            .b_re  (stage_in[BOT*W_CPLX+:W_DATA]),
-            .b_im  (stage_in[BOT*W_CPLX+W_DATA+:W_DATA]),
-            .top_re(stage_out[TOP*W_CPLX+:W_DATA]),
-            .top_im(stage_out[TOP*W_CPLX+W_DATA+:W_DATA]),
-            .bot_re(stage_out[BOT*W_CPLX+:W_DATA]),
-            .bot_im(stage_out[BOT*W_CPLX+W_DATA+:W_DATA])
-        );
-      end else begin : g_general
-        msl_fft_bfly_const #(
-            .SHIFT(SHIFT),
-            .TW_RE(TWIDDLE[W_DATA-1:0]),
-            .TW_IM(TWIDDLE[W_CPLX-1:W_DATA])
-        ) u_bfly (
-            .clk   (clk),
-            .a_re  (stage_in[TOP*W_CPLX+:W_DATA]),
-            .a_im  (stage_in[TOP*W_CPLX+W_DATA+:W_DATA]),
-            .b_re  (stage_in[BOT*W_CPLX+:W_DATA]),
-            .b_im  (stage_in[BOT*W_CPLX+W_DATA+:W_DATA]),
-            .top_re(stage_out[TOP*W_CPLX+:W_DATA]),
-            .top_im(stage_out[TOP*W_CPLX+W_DATA+:W_DATA]),
-            .bot_re(stage_out[BOT*W_CPLX+:W_DATA]),
-            .bot_im(stage_out[BOT*W_CPLX+W_DATA+:W_DATA])
-        );
-      end
+      msl_fft_bfly #(
+          .SHIFT(SHIFT)
+      ) u_bfly (
+          .clk   (clk),
+          .a_re  (stage_in[TOP*W_CPLX+:W_DATA]),
+          .a_im  (stage_in[TOP*W_CPLX+W_DATA+:W_DATA]),
+          .b_re  (stage_in[BOT*W_CPLX+:W_DATA]),
+          .b_im  (stage_in[BOT*W_CPLX+W_DATA+:W_DATA]),
+          .tw_re (TWIDDLE[W_DATA-1:0]),
+          .tw_im (TWIDDLE[W_CPLX-1:W_DATA]),
+          .top_re(stage_out[TOP*W_CPLX+:W_DATA]),
+          .top_im(stage_out[TOP*W_CPLX+W_DATA+:W_DATA]),
+          .bot_re(stage_out[BOT*W_CPLX+:W_DATA]),
+          .bot_im(stage_out[BOT*W_CPLX+W_DATA+:W_DATA])
+      );
     end
   endgenerate
 

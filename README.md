@@ -109,7 +109,6 @@ the whole localparam set of its build, so unused parameters are waived.
 | CPR fixed-point penalty against its floating-point twin | at most 0.09 dB at BER 1e-2, every format, A = 96, 200 kHz | `model_cpr_accuracy`, `make test` |
 | Receiver model penalty against its floating-point twin, equalizer to LLRs, A = 96, 200 kHz | at most 0.21 dB at BER 1e-2 (32QAM, large build), every format in both builds (limit 0.3) | `make accuracy` |
 | FFT against NumPy at N = 128 | worst error 1.34 LSB, rms 0.39 (bound 8.45 and 1.0) | `fft_p32`, `make test` |
-| Constant-twiddle FFT, one 512-point transform | 766 of 2,304 butterflies without multipliers; 11.35 million cells before, about 4.2 million after (estimate from 240 synthesized butterflies) | `make synth` (partial run) |
 
 The penalties of `make accuracy` per format and build, with their 95%
 intervals, are in `doc/verification.rst`.
@@ -157,9 +156,16 @@ intervals, are in `doc/verification.rst`.
   invariants as bound checkers are not written yet.
 - `make synth` has not completed for either build. The recorded run finished
   9 of 34 large-build runs, so build totals and most units are not timed.
-  `msl_fft_bfly_const` with the twiddle (16'hd766, 16'hce87), SHIFT = 1, misses
-  480 MHz by 24.2 ps from `b_re` to the product register. Slacks are before
-  placement and without wire parasitics.
+  Slacks are before placement and without wire parasitics.
+- The FFT still takes its twiddles through ports, so a separately
+  synthesized butterfly carries four general multipliers. A stage of
+  butterflies with constant twiddle parameters and multiplier-free trivial
+  butterflies was tried. Synthesis estimated one 512-point FFT at about
+  4.2 million cells against 11.35 million, and one constant butterfly missed
+  480 MHz by 24.2 ps. It was taken out again, because with it `tb_fft` took
+  three times as long to build at P = 32 and one compile of `tb_cdc` at
+  P = 32 ran out of memory at 16 GB, most likely because Verilator compiles
+  every distinct butterfly parameter set as a class of its own.
 - `make coverage`, `make pnr` and formal proofs beyond the control unit are
   not built.
 - Mutants are not part of CI yet. The mutant rows run by `make mutants` were
