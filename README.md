@@ -175,8 +175,9 @@ intervals, are in `doc/verification.rst`.
 - The whole-model accuracy starts at the equalizer input. Ingest, timing and
   dispersion compensation are not in that chain, so their rounding is not
   part of the figure.
-- A CI run of `make test` on two cores has not been timed. The processor time
-  of the full regression is dominated by the FFT-heavy testbench builds.
+- A full run of `make test` has not been timed, on eight cores or on two.
+  The processor time is dominated by the FFT-heavy and top-level testbench
+  builds, and a partial run already wrote 23 GB into `build/`.
 - slang `-Weverything` reports sign-conversion and mixed-width warnings in
   several units. Lint runs slang with `-Wextra`.
 - The RAM macro models return old data when a read and a write hit the same
