@@ -63,7 +63,7 @@ build_tb() {
   log="$obj.build.log"
   mkdir -p "$obj"
   echo "building $top for the $build build"
-  (cd "$repo" && /usr/bin/time -f '%e %M' -o "$obj.build.time" \
+  (cd "$repo" && /usr/bin/time -f '%e %M %U %S' -o "$obj.build.time" \
       verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j "$build_jobs" \
       --hierarchical dv/verilator/hier.vlt \
@@ -153,13 +153,13 @@ done
 wait
 
 # Report build cost and verdicts
-echo "== testbench builds (wall time s, peak memory MB)"
+echo "== testbench builds (wall time s, peak memory MB, processor time s)"
 for key in "${keys[@]}"; do
   build=${key%%:*}; top=tb_$(basename "${key#*:}")
   t="$build_dir/$build/$top.build.time"
   if [ -s "$t" ]; then
-    read -r secs kb < <(tail -n1 "$t")
-    printf '%-8s %-16s %8s %8d\n' "$build" "$top" "$secs" $((kb / 1024))
+    read -r secs kb user sys < <(tail -n1 "$t")
+    printf '%-8s %-16s %8s %8d %8s\n' "$build" "$top" "$secs" $((kb / 1024)) "$(awk -v u="$user" -v s="$sys" 'BEGIN { printf "%.0f", u + s }')"
   else
     printf '%-8s %-16s %8s\n' "$build" "$top" "no time"
   fi
