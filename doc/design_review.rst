@@ -35,7 +35,7 @@ kept for later changes to the architecture.
      - high
      - The integer delay tracks 32 samples either way around the alignment
        point.
-     - ``timing_p32``, ``timing_small``, ``timing_large`` (loads at both ends of the range and a clamped load with its range pulse)
+     - ``timing_p32``, ``timing_small``, ``timing_large`` (loads at both ends of the range, and loads and steps past it with their range pulse)
    * - A 20 ppm sampling-clock offset ramps the NCO out of a narrow range
        after a few hundred blocks, and the receiver relocks forever.
      - high

@@ -256,6 +256,12 @@ bits and counters of sequencer events load at the end of the cycle after
 the event. ``COMMIT_STATUS.FIRST_LOCK`` is set on the first entry and
 stays set until reset.
 
+A timing range error leaves the timing unit with an integer delay of zero and
+its fractional phase and frequency correction unchanged, as the timing
+specification states. The relock from TIM therefore runs the whole
+acquisition again from that delay, and its alignment step stays inside the
+range.
+
 Every step other than idle and LOCKED lasts at most ``TIMEOUT`` + 1 cycles.
 From ``START``, the sequencer therefore reaches LOCKED or takes a timeout or
 loss-of-lock return within the sum of ``TIMEOUT`` + 1 over steps 1 to 8.
@@ -272,14 +278,21 @@ counted from that block. At the end of cycle t:
 * if o is not zero, ``seq_delay_adj`` = S - 2o and ``seq_delay_adj_en`` is
   high in cycle t+1, which delays the signal by P - o symbols so that the
   superframe starts at lane 0,
-* ``seq_eq_swap`` toggles when ``frm_swap`` is high,
+* ``seq_eq_swap`` is high in cycle t+1 when ``frm_swap`` is high,
 * the new block index n = (b + K_FRM + 2 - [o != 0]) modulo B is compared
   with the index the timer would show in cycle t+1. If they differ, or o is
   not zero, the timer re-phases. ``bidx`` loads n and ``sf`` increments by
   one, so the tag in cycle t+1 carries n. A re-phase cancels a pending
   commit.
 
-``seq_eq_swap`` is a level. It returns to zero on entry to CMA.
+``seq_eq_swap`` is a one-cycle pulse and is low at all other times. The
+equalizer exchanges its output rows in every cycle in which it is high, so
+each frame found with the swap flag exchanges the rows exactly once, relative
+to the taps that the equalizer holds at that moment. A frame found again after
+a loss of frame sees the rows already exchanged and reports no swap unless
+the channel has exchanged X and Y again. A relock through CMA starts again
+from the start taps. ``SEQ_STATUS.EQ_SWAP``
+shows the pulse. ``FRM_STATUS`` keeps the swap flag of the last frame found.
 ``TAG_ALIGNED`` goes high in the cycle after ALIGN advances.
 
 In TRACK and LOCKED, ``frm_align_step`` moves the integer delay by two
@@ -420,7 +433,9 @@ the reset wrapper against the cycle counts above and the C model.
        until the new bank is active, ``CD_WRITABLE`` interrupt.
    * - ``ctrl_cold``
      - Cold-start order, frame-step timeouts, range error and relock,
-       alignment step, counters.
+       one ``seq_eq_swap`` cycle per frame found with the swap flag (also
+       after a loss of frame), alignment step, counters. Also run at
+       P = 32 and in the small build.
    * - ``ctrl_random``
      - 30,000 cycles of random status inputs and commands, also at P = 32.
    * - ``ctrl_monitor``

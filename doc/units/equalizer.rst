@@ -322,7 +322,9 @@ so hxx[C] = hyy[C] = 1.0 (accumulator 2^30) and every other tap is zero.
 ``seq_eq_swap`` exchanges the accumulators of the xx/xy row with those of the
 yx/yy row at the end of the cycle in which it is high, which exchanges
 ``eq_x`` and ``eq_y`` for every later block. If both are high, the start taps
-are loaded.
+are loaded. Each cycle with ``seq_eq_swap`` high is one exchange, so two
+consecutive cycles restore the rows. The sequencer gives one such cycle for
+every frame that the frame unit finds with its swap flag set.
 
 Either pulse cancels every update in flight, which is the update of every
 block that was on the input in that cycle or before. The first block that

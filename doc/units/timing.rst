@@ -75,7 +75,7 @@ Ports
    * - ``tim_range_err``
      - out
      - 1
-     - The last NCO update was clamped at a range limit
+     - The last NCO update went past a range limit
    * - ``tim_status``
      - out
      - 32
@@ -109,22 +109,43 @@ Three kinds of event change T. Each is taken from the ports in one cycle c.
         = ted * 2^8                      if cdc_ted_valid and seq_tim_loop_en, kp = 0
         = 0                              otherwise
    adj  = seq_delay_adj                  if seq_delay_adj_en, else 0
-   T    = clamp(reg_tim_delay * 2^24 + reg_tim_phase * 2^8)   if reg_tim_load
-        = clamp(T - step + adj * 2^24)                        otherwise
+   Tn   = reg_tim_delay * 2^24 + reg_tim_phase * 2^8   if reg_tim_load
+        = T - step + adj * 2^24                        otherwise
+   T    = Tn                 if TMIN <= Tn <= TMAX
+        = Tn mod 2^24        otherwise
 
-``ted``, ``seq_delay_adj`` and ``reg_tim_delay`` are two's complement, and
-``clamp`` limits to [TMIN, TMAX]. A load in cycle c overrides the TED step
-and the adjustment of the same cycle. Events of different cycles are applied
-in cycle order, one update per cycle. kp is the proportional gain shift active
-for cycle c. The step is in units of 2^-24 sample, so kp = 8 moves the phase
-by one LSB of mu per unit of ``cdc_ted``. It is subtracted, so a positive ``cdc_ted`` removes delay, which matches the
-dispersion unit's detector (a late signal gives a positive error).
+``ted``, ``seq_delay_adj`` and ``reg_tim_delay`` are two's complement. A load
+in cycle c overrides the TED step and the adjustment of the same cycle.
+Events of different cycles are applied in cycle order, one update per cycle.
+kp is the proportional gain shift active for cycle c. The step is in units of
+2^-24 sample, so kp = 8 moves the phase by one LSB of mu per unit of
+``cdc_ted``. It is subtracted, so a positive ``cdc_ted`` removes delay, which
+matches the dispersion unit's detector (a late signal gives a positive
+error).
 
 The events of cycle c are first used by block c + 3. Block t is therefore
 interpolated with the T that results from the events of all cycles up to
-t - 3. ``tim_range_err`` is high in cycle c + 4 exactly when the update for
-cycle c was clamped, and low otherwise, so a loop that keeps pushing against a
-limit gives one pulse per clamped update.
+t - 3.
+
+Range error
+-----------
+
+An update whose result Tn lies outside [TMIN, TMAX] is a range error. The
+NCO does not stay at the limit. It restarts with D = 0 and keeps the
+fraction of Tn (``Tn mod 2^24``, taken as a non-negative number), so mu and
+the eight fine bits are those of the update. A load of a delay outside the
+range is a range error in the same way and leaves D = 0 with the loaded
+phase. ``tim_range_err`` is high in cycle c + 4 exactly when the update for
+cycle c was a range error, and low otherwise.
+
+The sequencer treats the pulse as a loss of lock and acquires again from its
+timing step. Zero is the integer delay from which a cold start aligns the
+frame, so the alignment step of the relock, which adds up to S - 2 samples,
+stays inside the range. An NCO left at the limit would be pushed past it
+again by that step. The restart repeats or drops samples at that block
+boundary, as any jump of D does. The integral path F is not changed by a
+range error, because it holds the sampling-clock offset, which the relock
+needs again.
 
 Interpolator
 ------------

@@ -717,6 +717,9 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
     }
   }
 
+  /* The swap pulse ends after the access, because SEQ_STATUS reads the port of this cycle */
+  model->eq_swap = 0;
+
   /* Sequencer: stop, loss of lock, alignment step, advance, timeout */
   next_step = model->step;
   next_counter = model->counter < 0xffff ? model->counter + 1 : 0xffff;
@@ -796,7 +799,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
             model->delay_adj = g->s - 2 * offset;
             model->delay_adj_en = 1;
           }
-          if (in->frm_swap) model->eq_swap ^= 1;
+          model->eq_swap = in->frm_swap != 0;
           if (index != (model->bidx + 1) % g->blocks_per_sf || offset != 0) {
             rephase = 1;
             rephase_bidx = index;
@@ -887,10 +890,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
   /* Sequencer state and flags */
   if (entered) {
     next_counter = 0;
-    if (next_step == STEP_CMA) {
-      model->eq_init = 1;
-      model->eq_swap = 0;
-    }
+    if (next_step == STEP_CMA) model->eq_init = 1;
     if (next_step < STEP_TRACK) model->aligned = 0;
     if (next_step == STEP_TRACK && model->step == STEP_ALIGN) model->aligned = 1;
     if (next_step == STEP_LOCKED) {

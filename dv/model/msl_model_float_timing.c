@@ -116,7 +116,7 @@ void msl_timing_float_step(msl_timing_float_t *m, const msl_timing_fin_t *in, ms
     else
       next = m->nco - step + (in->seq_delay_adj_en ? (double)msl_wrap(in->seq_delay_adj, w) : 0.0);
     m->clamped[ftim_ring(c)] = (next < m->t_min || next > m->t_max);
-    m->nco = next < m->t_min ? m->t_min : (next > m->t_max ? m->t_max : next);
+    m->nco = m->clamped[ftim_ring(c)] ? next - floor(next) : next;
     m->freq -= stepi;
     m->tag_prev = in->seq_tag & ((1 << MSL_W_TAG) - 1);
   }

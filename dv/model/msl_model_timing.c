@@ -141,13 +141,14 @@ void msl_timing_step(msl_timing_model_t *m, const msl_timing_in_t *in, msl_timin
       stepi = msl_shr_half_up(ted * 4096, m->ki);
     }
 
-    /* NCO update with clamp, 24 fraction bits */
+    /* NCO update, 24 fraction bits. An update past a limit restarts the integer delay at zero and
+       keeps the fraction. */
     if (in->reg_tim_load)
       next = msl_wrap(in->reg_tim_delay, w) * ((int64_t)1 << 24) + (int64_t)(in->reg_tim_phase & 0xffff) * 256;
     else
       next = m->nco - step + (in->seq_delay_adj_en ? msl_wrap(in->seq_delay_adj, w) * ((int64_t)1 << 24) : 0);
     m->clamped[tim_ring(c)] = (next < m->t_min || next > m->t_max);
-    m->nco = next < m->t_min ? m->t_min : (next > m->t_max ? m->t_max : next);
+    m->nco = m->clamped[tim_ring(c)] ? (next & (((int64_t)1 << 24) - 1)) : next;
     m->freq = msl_sat(m->freq - stepi, 36);
     m->loop_en_prev = in->seq_tim_loop_en != 0;
     m->tag_prev = in->seq_tag & ((1 << MSL_W_TAG) - 1);

@@ -46,10 +46,9 @@ module msl_timing_sva #(
   assert property (@(posedge clk) disable iff (checks_off)
     int'(status_delay) >= D_MIN && int'(status_delay) <= D_MAX);
 
-  // A range error leaves the NCO at a limit
-  a_range_at_limit :
-  assert property (@(posedge clk) disable iff (checks_off)
-    tim_range_err |=> int'(status_delay) == D_MIN || int'(status_delay) == D_MAX);
+  // A range error restarts the integer delay at zero
+  a_range_restart :
+  assert property (@(posedge clk) disable iff (checks_off) tim_range_err |=> status_delay == 10'sd0);
 
   // The integral path moves only on an enabled TED
   a_freq_hold :

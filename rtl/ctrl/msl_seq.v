@@ -384,8 +384,7 @@ module msl_seq (
         default: frq_mode_q <= FRQ_MODE_HOLD;
       endcase
 
-      if (enter_cma) eq_swap_q <= 1'b0;
-      else if (frame_found && frm_swap) eq_swap_q <= ~eq_swap_q;
+      eq_swap_q <= frame_found & frm_swap;
     end
   end
 

@@ -124,11 +124,8 @@ module msl_tim_nco (
       step_i_s2 <= ted_valid_s1 ? step_i : {W_STEPI{1'b0}};
       adj_s2    <= adj_s1;
       load_s2   <= load_s1;
-      if (load_delay_s1 < D_LOW) begin
-        load_value_s2 <= T_MIN_RAW;
-        load_clamp_s2 <= 1'b1;
-      end else if (load_delay_s1 > D_HIGH) begin
-        load_value_s2 <= T_MAX_RAW;
+      if (load_delay_s1 < D_LOW || load_delay_s1 > D_HIGH) begin
+        load_value_s2 <= {{W_TDLY{1'b0}}, load_phase_s1, {W_FINE{1'b0}}};
         load_clamp_s2 <= 1'b1;
       end else begin
         load_value_s2 <= {load_delay_s1, load_phase_s1, {W_FINE{1'b0}}};
@@ -172,7 +169,9 @@ module msl_tim_nco (
 
   assign freq_corr = freq_acc[W_FACC-1:W_FEXT];
 
-  // Update the NCO, with the limit checks on their own adders beside the sum
+  // Update the NCO, with the limit checks on their own adders beside the sum. An update past
+  // either limit restarts the integer delay at zero and keeps the fraction, so that the
+  // relock that follows the range error can align again without clamping.
   wire signed [W_NSUM-1:0] nco_wide = {{(W_NSUM - W_T) {nco_value[W_T-1]}}, nco_value};
   wire signed [W_NSUM-1:0] inc_wide = {inc_s3[W_INC-1], inc_s3};
   /* verilator lint_off UNUSEDSIGNAL */
@@ -191,8 +190,7 @@ module msl_tim_nco (
       nco_value <= load_value_s3;
       range_err <= load_clamp_s3;
     end else begin
-      if (under) nco_value <= T_MIN_RAW;
-      else if (over) nco_value <= T_MAX_RAW;
+      if (under || over) nco_value <= {{W_TDLY{1'b0}}, nco_sum[W_TFRAC-1:0]};
       else nco_value <= nco_sum[W_T-1:0];
       range_err <= under | over;
     end

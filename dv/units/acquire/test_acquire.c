@@ -716,6 +716,12 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
     value = reg_read(b, MSL_MON_RELOCK);
     printf("  relock %lld symbols after the loss, %u loss events, %u relocks\n", r->relock_symbols,
            losses, value);
+    if (tc->relock == RELOCK_TIMING) {
+      printf("  %d range errors, NCO delay now %d\n", b->range_errors,
+             (int)msl_wrap((msl_rx_probe(b->model)->timing.tim_status >> 16) & 0x3ff, 10));
+      sprintf(what, "%s: the forced loss ends in a timing range error", tc->name);
+      acq_check(b->range_errors > 0, what);
+    }
     sprintf(what, "%s: relock within %lld symbols (%lld)", tc->name, ACQ_TARGET_SYMBOLS,
             r->relock_symbols);
     acq_check(r->relock_symbols >= 0 && r->relock_symbols <= ACQ_TARGET_SYMBOLS && losses >= 1 &&
@@ -846,6 +852,28 @@ static void print_row(const acq_case_t *tc, const acq_result_t *r) {
 extern "C" {
 #endif
 
+/* Relock after a range error, forced by loading the NCO at the upper edge of its range */
+static void run_range(int p) {
+  acq_case_t tc = impaired_case(p, -2.5e9);
+  acq_result_t r;
+  tc.name = "timing";
+  tc.relock = RELOCK_TIMING;
+  acq_run(&tc, &r);
+  print_row(&tc, &r);
+}
+
+/* X and Y exchanged by the channel, which the frame unit must find and swap back once */
+static void run_exchanged(int p) {
+  acq_case_t tc = impaired_case(p, 0.0);
+  acq_result_t r;
+  tc.name = "exchanged";
+  tc.pol_theta = M_PI / 2;
+  tc.relock = RELOCK_NONE;
+  acq_run(&tc, &r);
+  print_row(&tc, &r);
+  acq_check(r.swapped, "exchanged: X and Y found exchanged and swapped back");
+}
+
 /* Run one named scenario of a build, returns the number of failed checks */
 int msl_acquire_test(int p, const char *scenario) {
   static const double offsets[3] = {-2.5e9, 0.0, 2.5e9};
@@ -873,10 +901,13 @@ int msl_acquire_test(int p, const char *scenario) {
     tc.relock = RELOCK_SIGNAL;
     acq_run(&tc, &r);
     print_row(&tc, &r);
-    tc.name = "timing";
-    tc.relock = RELOCK_TIMING;
-    acq_run(&tc, &r);
-    print_row(&tc, &r);
+    run_range(p);
+  } else if (!strcmp(scenario, "range")) {
+    acquire_limit = 2 * ACQ_TARGET_SYMBOLS;
+    run_range(p);
+  } else if (!strcmp(scenario, "exchanged")) {
+    acquire_limit = 2 * ACQ_TARGET_SYMBOLS;
+    run_exchanged(p);
   } else if (!strcmp(scenario, "loops")) {
     tc = impaired_case(p, 1.0e9);
     tc.name = "clock";
@@ -898,13 +929,7 @@ int msl_acquire_test(int p, const char *scenario) {
     tc.slips = 1;
     acq_run(&tc, &r);
     print_row(&tc, &r);
-    tc = impaired_case(p, 0.0);
-    tc.name = "exchanged";
-    tc.pol_theta = M_PI / 2;
-    tc.relock = RELOCK_NONE;
-    acq_run(&tc, &r);
-    print_row(&tc, &r);
-    acq_check(r.swapped, "exchanged: X and Y found exchanged and swapped back");
+    run_exchanged(p);
   } else {
     printf("unknown scenario %s\n", scenario);
     fails++;

@@ -208,6 +208,9 @@ module tb_ctrl;
   // on how many snapshots were taken.
   int snap_count = 0;
   always @(posedge clk) if (reg_eq_snap) snap_count <= snap_count + 1;
+
+  int swap_cycles = 0;
+  always @(posedge clk) if (seq_eq_swap === 1'b1) swap_cycles <= swap_cycles + 1;
   assign eq_tap_rdata = {snap_count[15:0], 10'd0, reg_eq_tap_addr};
 
   // Dispersion unit stand-in: the bank select loads when TAG_PRE has
@@ -539,8 +542,7 @@ module tb_ctrl;
     if (adv && m_state == ST_FRAME && frm_offset != 0) m_adj = S - 2 * frm_offset;
     else if (alg) m_adj = frm_align_dir ? -2 : 2;
     m_init = (nxt == ST_CMA) && (nxt != m_state || restart);
-    if (m_init) m_swap = 1'b0;
-    else if (adv && m_state == ST_FRAME && frm_swap) m_swap = ~m_swap;
+    m_swap = adv && m_state == ST_FRAME && frm_swap;
     if (nxt < ST_TRACK) m_aligned = 1'b0;
     else if (m_state == ST_ALIGN) m_aligned = 1'b1;
     if (nxt == ST_LOCKED) m_first = 1'b1;
@@ -1077,6 +1079,7 @@ module tb_ctrl;
   // Cold start in order, then a timeout return and loss events
   task automatic test_cold();
     int order[$];
+    int swaps;
     logic [3:0] last_state = ST_IDLE;
     $display("[%0d] cold start order", cyc);
     program_steps(4, 50);
@@ -1120,9 +1123,23 @@ module tb_ctrl;
     wait_cycles(2);
     if (seq_tim_loop_en !== 1'b1 || seq_eq_mode !== EQ_MODE_HOLD) fail("range error did not return to TIM");
     frm_locked <= 1'b1;
+    swaps = swap_cycles;
     acquire(0, 12, 1'b1);
     reg_check(addr_of("MON_RELOCK"), m_relocks);
     if (m_relocks < 1) fail("relocks not seen");
+    if (swap_cycles - swaps != 1)
+      fail($sformatf("swap found once, seq_eq_swap high for %0d cycles", swap_cycles - swaps));
+
+    // Find the frame swapped again after a frame loss, which must swap the rows once more
+    $display("[%0d] second swap after a frame loss", cyc);
+    frm_lost <= 1'b1;
+    frm_locked <= 1'b0;
+    @(negedge clk);
+    frm_lost <= 1'b0;
+    swaps = swap_cycles;
+    acquire(5, 20, 1'b1);
+    if (swap_cycles - swaps != 1)
+      fail($sformatf("second swap, seq_eq_swap high for %0d cycles", swap_cycles - swaps));
 
     $display("[%0d] alignment steps", cyc);
     frm_align_step <= 1'b1;

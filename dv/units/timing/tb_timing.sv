@@ -203,6 +203,26 @@ module tb_timing;
     expect_marker(delay);
   endtask
 
+  // Load near an edge, step past it and expect delay zero with the loaded phase
+  task automatic range_step(input int delay, input logic [15:0] phase, input int step);
+    reg_tim_delay = W_TDLY'(delay);
+    reg_tim_phase = phase;
+    reg_tim_load  = 1'b1;
+    repeat (6) next_cycle();
+    expect_status_delay(delay);
+    seq_delay_adj = W_TDLY'(step);
+    seq_delay_adj_en = 1'b1;
+    repeat (4) next_cycle();
+    directed++;
+    if (tim_range_err !== 1'b1) fail($sformatf("no range error for D=%0d step %0d", delay, step));
+    next_cycle();
+    expect_status_delay(0);
+    directed++;
+    if (tim_status[15:0] !== phase)
+      fail($sformatf("phase %0h after the restart, expected %0h", tim_status[15:0], phase));
+    reg_tim_phase = '0;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -253,22 +273,27 @@ module tb_timing;
         ) != -12)
       fail("half-sample response of the marker");
 
-    // Loads past the range clamp and pulse the range error
+    // Check a load past the range, which restarts the delay at zero
     $display("phase 3: range limits");
     reg_tim_delay = W_TDLY'(S + 40);
     reg_tim_load  = 1'b1;
     next_cycle();
     repeat (3) next_cycle();
     directed++;
-    if (tim_range_err !== 1'b1) fail("range error missing after a clamped load");
+    if (tim_range_err !== 1'b1) fail("range error missing after a load past the range");
     next_cycle();
     directed++;
     if (tim_range_err !== 1'b0) fail("range error longer than one cycle");
-    expect_status_delay(S + 31);
+    expect_status_delay(0);
     seq_delay_adj = W_TDLY'(-5);
     seq_delay_adj_en = 1'b1;
     repeat (6) next_cycle();
-    expect_status_delay(S + 26);
+    expect_status_delay(-5);
+
+    // Push past each edge with an adjustment and keep the phase
+    $display("phase 3b: adjustments past the edges keep the phase");
+    range_step(S + 30, 16'h4000, 5);
+    range_step(-30, 16'h2c00, -6);
 
     // One TED step with new gains from the same cycle
     $display("phase 4: TED steps and frequency correction");
