@@ -128,11 +128,10 @@ t leaves on ``m_axis_tdata`` in cycle t + L, where L is the sum of the unit
 latencies below. After the alignment step an output block is assembled from
 two ADC blocks when the superframe does not start at lane 0. L is then
 counted from the ADC block that holds its last symbol, so the block leaves
-L + 1 cycles after the ADC block that holds its first symbol. L is stated for
-zero skew. The ingest delays each lane by its ``CFG_SKEW`` setting plus one
-fixed sample, so with a common skew of I samples a symbol moves I + 1 samples
-later, and the ADC block of the last symbol is the one that holds it after
-that delay. The reduced P = 32 configuration has L = 125. L does not depend on the format, the window, the
+L + 1 cycles after the ADC block that holds its first symbol. The ingest
+delays each lane by its ``CFG_SKEW`` setting plus one fixed sample, so with a
+common skew of I samples a symbol moves I + 1 samples later. The ADC block of
+the last symbol is the one that holds it after that delay. The reduced P = 32 configuration has L = 125. L does not depend on the format, the window, the
 dispersion bank or the tap values. A beat that is held by backpressure
 leaves later, as described under "LLR output".
 
