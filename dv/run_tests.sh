@@ -55,17 +55,16 @@ if command -v ccache >/dev/null; then
 fi
 
 # Build one testbench, each unique module of hier.vlt compiled once.
-# Initialisation code is compiled without optimisation, the cycle code at -O1.
-build_tb() {
-  local build=$1 dir=$2 top obj log rc
-  top=tb_$(basename "$dir")
-  obj="$build_dir/$build/$top"
-  log="$obj.build.log"
-  mkdir -p "$obj"
-  echo "building $top for the $build build"
-  (cd "$repo" && /usr/bin/time -f '%e %M %U %S' -o "$obj.build.time" \
-      verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j "$build_jobs" \
+# Initialisation code is compiled without optimisation. The cycle code of the
+# top-level testbench is compiled at -O1, because its runs are long, and that of
+# the unit testbenches at -O0, which halves their compile time.
+# Verilator runs the per-block verilation on its own first and the C++ build
+# follows as a second make. In one make with -j, Verilator's two-target hier
+# rules can verilate a block twice at once and leave a partial block library.
+verilate_and_make() {
+  local top=$1 obj=$2 build=$3 dir=$4 mk
+  verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique \
       --hierarchical dv/verilator/hier.vlt \
       --top-module "$top" -Mdir "$obj" -o "V$top" \
       +incdir+dv/model +incdir+dv/channel +incdir+dv/top +incdir+"$dir" \
@@ -73,7 +72,22 @@ build_tb() {
       $(ls dv/sva/*.sv 2>/dev/null) $(ls "$dir"/*.sv) \
       $(ls dv/model/*.c dv/channel/*.c "$dir"/*.c 2>/dev/null) \
       -CFLAGS "-I$repo/dv/model -I$repo/dv/channel -I$repo/sw/include" \
-      -LDFLAGS "-lm" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1") >"$log" 2>&1
+      -LDFLAGS "-lm" || return 1
+  mk="V${top}.mk"
+  [ -f "$obj/V${top}_hier.mk" ] && mk="V${top}_hier.mk hier_build"
+  make -C "$obj" -j "$build_jobs" -f $mk OPT_FAST="$opt_fast" OPT_SLOW=-O0 OPT_GLOBAL=-O1
+}
+
+build_tb() {
+  local build=$1 dir=$2 top obj log rc opt_fast=-O0
+  top=tb_$(basename "$dir")
+  obj="$build_dir/$build/$top"
+  log="$obj.build.log"
+  [ "$dir" = dv/top ] && opt_fast=-O1
+  mkdir -p "$obj"
+  echo "building $top for the $build build"
+  (cd "$repo" && /usr/bin/time -f '%e %M %U %S' -o "$obj.build.time" \
+      bash -c "$(declare -f verilate_and_make); repo='$repo' build_jobs=$build_jobs opt_fast=$opt_fast verilate_and_make '$top' '$obj' '$build' '$dir'") >"$log" 2>&1
   rc=$?
   if [ $rc = 0 ]; then
     echo "built $top for the $build build in $(tail -n1 "$obj.build.time" | cut -d' ' -f1) s"
@@ -90,7 +104,7 @@ run_one() {
   run="$build_dir/$build/run/$name"
   log="$run/sim.log"
   rm -rf "$run"; mkdir -p "$run"
-  (cd "$run" && REPO="$repo" /usr/bin/time -f '%e %M' -o "$run/run.time" timeout "$run_timeout" \
+  (cd "$run" && REPO="$repo" /usr/bin/time -f '%e %M %U %S' -o "$run/run.time" timeout "$run_timeout" \
       "$build_dir/$build/$top/V$top" +verilator+rand+reset+2 ${args[$i]} >sim.log 2>&1)
   rc=$?
   verdict=FAIL
