@@ -52,8 +52,10 @@ formal:
 
 # Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test, JOBS shared by the copies
 MUTANT_PARALLEL ?= 2
-mutants:
+# With test in the same command the mutants wait for it, and its passing runs are the baselines
+mutants: $(filter test,$(MAKECMDGOALS))
 	MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants JOBS=$(JOBS) MUTANT_PARALLEL=$(MUTANT_PARALLEL) \
+	  MUTANT_BASELINE=$(if $(filter test,$(MAKECMDGOALS)),$(abspath $(BUILD_DIR))) \
 	  dv/mutants/run.sh $(MUTANTS)
 
 # Measure the fixed-point receiver model against its floating-point twin in both builds
@@ -96,8 +98,9 @@ acquisition:
 	exit $$rc
 
 # Synthesize each unique module of the shipped builds on ASAP7 and time it at the slow corner
+SYNTH_JOBS ?= 4
 synth:
-	python3 syn/run_synth.py --out $(BUILD_DIR)/synth --jobs $(JOBS) $(BUILDS)
+	python3 syn/run_synth.py --out $(BUILD_DIR)/synth --jobs $(SYNTH_JOBS) $(BUILDS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -3,7 +3,8 @@
 # Usage: dv/mutants/run.sh [ID ...]
 # Environment: MUTANT_DIR (work folder), JOBS (compile jobs in all), MUTANT_PARALLEL (copies at
 # a time), MUTANT_REV (copy this git revision instead of the working tree),
-# MUTANT_TIMEOUT (seconds per simulation), MUTANT_BUILD_TIMEOUT (seconds per mutant)
+# MUTANT_TIMEOUT (seconds per simulation), MUTANT_BUILD_TIMEOUT (seconds per mutant),
+# MUTANT_BASELINE (build folder of a finished make test whose verdicts stand in for the baselines)
 set -u -o pipefail
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
@@ -12,6 +13,7 @@ case "$work" in /*) ;; *) work="$repo/$work" ;; esac
 total_jobs=${JOBS:-2}
 parallel=${MUTANT_PARALLEL:-2}
 revision=${MUTANT_REV:-}
+regression=${MUTANT_BASELINE:-}
 
 # Split the job budget over the copies, so that JOBS is what the machine sees
 jobs=$((total_jobs / parallel))
@@ -125,6 +127,29 @@ baseline_job() {
   rm -rf "$copy"
 }
 
+# Take a baseline from a finished make test of the same tree when it passed there.
+# A known failure, a missing or failed run, a source newer than the run or a failed post-check
+# sends the test to a baseline copy instead.
+regression_pass() {
+  local test=$1 line build post run sim
+  [ -n "$regression" ] && [ -z "$revision" ] || return 1
+  grep -v '^#' "$repo/dv/known_failures.list" | grep -qx "$test" && return 1
+  line=$(grep -E "^$test[[:space:]]*\|" "$repo/dv/tests.list" | head -1)
+  [ -n "$line" ] || return 1
+  IFS='|' read -r _ build _ _ post <<<"$line"
+  build=$(trim "$build"); post=$(trim "${post:-}")
+  run="$regression/$build/run/$test"
+  sim="$run/sim.log"
+  [ -f "$sim" ] && grep -q '^TEST PASSED' "$sim" || return 1
+  grep -qE 'TEST FAILED|^timeout after|%Error|%Fatal|Assertion failed' "$sim" && return 1
+  [ -z "$(cd "$repo" && find rtl dv sw -type f \( -name '*.v' -o -name '*.sv' -o -name '*.vh' \
+    -o -name '*.c' -o -name '*.h' -o -name '*.f' -o -name '*.vlt' -o -name '*.py' -o -name '*.list' \) \
+    -newer "$sim" -print -quit)" ] || return 1
+  if [ -n "$post" ]; then
+    (cd "$run" && REPO="$repo" bash -c "$post" >/dev/null 2>&1) || return 1
+  fi
+}
+
 # Select rows
 rows=()
 waived=0; equivalent=0
@@ -155,6 +180,11 @@ throttle() {
   if [ $running -ge "$parallel" ]; then wait -n; running=$((running - 1)); fi
 }
 for test in $tests; do
+  if regression_pass "$test"; then
+    printf 'base\tpass\t%s\t0 s wall, 0 s cpu\tpassed in make test\n' "$test" >>"$results"
+    echo "baseline $test: pass in make test ($regression)"
+    continue
+  fi
   baseline_job "$test" &
   throttle
 done
