@@ -275,3 +275,11 @@ and the symbol delay line are not reset. Outputs before the pipeline has
 filled carry the reset tag, so ``cpr_err_valid`` and ``cpr_evm_valid`` stay
 low. The symbols, phases and sums of a block without TAG_VALID are not
 specified.
+
+The window history keeps TAG_VALID and TAG_EPOCH of every sub-block in reset
+flops, so a sub-block that entered before a reset never joins the window of a
+valid block. The unwrap state carries the quadrant of every valid block into
+all later phases, so a valid input block with unspecified symbols would leave
+a quadrant offset that only the pilots remove. The dispersion unit takes every
+invalid block as zeros for this reason, so the first valid blocks after reset
+have a known history in every unit.

@@ -29,12 +29,27 @@ module tb_cpr;
     output int cpr_phase_y
   );
 
+  import "DPI-C" function chandle tb_cpr_float_new(input int p);
+  import "DPI-C" function int tb_cpr_float_step(
+    input chandle h,
+    input int fmt,
+    input int window,
+    input int valid,
+    input int epoch,
+    input int x[],
+    input int y[],
+    output real err_power,
+    output real ref_power
+  );
+
   localparam real TWO_PI = 6.283185307179586;
   localparam integer WATCHDOG = 100000;
   localparam integer MIN_GAP = (8 + SUB_BLOCKS - 1) / SUB_BLOCKS;
   localparam integer EVM_LATENCY = 35 + 4 / SUB_BLOCKS;
   localparam integer MAX_SEGMENTS = 320;
   localparam integer WINDOWS = 8;
+  localparam integer RESETS = 40;
+  localparam integer AHEAD = 4 / SUB_BLOCKS;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -115,6 +130,8 @@ module tb_cpr;
   int on_limit = 0;
   int evm_fail = 0;
   int segment_count = 0;
+  int resets_done = 0;
+  int valid_after_reset = 0;
   int measuring = 0;
   int check_quality = 1;
   int segment_of_cycle[WATCHDOG+1];
@@ -122,6 +139,11 @@ module tb_cpr;
   real segment_ref[MAX_SEGMENTS];
   int segment_format[MAX_SEGMENTS];
   int segment_size[MAX_SEGMENTS];
+  real segment_float_err[MAX_SEGMENTS];
+  real segment_float_ref[MAX_SEGMENTS];
+  chandle twin;
+  int twin_format = 0;
+  int twin_window = 1;
 
   // Gaussian sample
   function automatic real gauss();
@@ -275,6 +297,37 @@ module tb_cpr;
     end
   endtask
 
+  // Floating-point twin on the same blocks, for comparison with the measured EVM
+  task automatic float_twin();
+    int  ready;
+    real err_power;
+    real ref_power;
+    if (!rst_n) begin
+      twin_format = 0;
+      twin_window = 1;
+    end else if (frq_tag[TAG_COMMIT]) begin
+      twin_format = int'(reg_stg_cfg[CFG_FMT_LSB+:2]);
+      twin_window = int'(reg_stg_cfg[CFG_CPR_A_LSB+:W_CPR_A]) + 1;
+    end
+    ready = tb_cpr_float_step(
+        twin,
+        twin_format,
+        twin_window,
+        int'(rst_n && frq_tag[TAG_VALID]),
+        int'(frq_tag[TAG_EPOCH]),
+        in_x,
+        in_y,
+        err_power,
+        ref_power
+    );
+    if (ready != 0 && cycle >= AHEAD && segment_of_cycle[cycle-AHEAD] > 0) begin
+      int id;
+      id = segment_of_cycle[cycle-AHEAD] - 1;
+      segment_float_err[id] += err_power;
+      segment_float_ref[id] += ref_power;
+    end
+  endtask
+
   task automatic tick(input bit random_data);
     segment_of_cycle[cycle] = measuring;
     make_block(random_data);
@@ -282,6 +335,7 @@ module tb_cpr;
                        model_y, model_tag, model_err_x, model_err_y, model_err_valid,
                        model_evm_err_x, model_evm_err_y, model_evm_ref_x, model_evm_ref_y,
                        model_evm_valid, model_phase_x, model_phase_y);
+    float_twin();
     // Let an asynchronous reset settle before sampling
     #1;
     compare();
@@ -311,6 +365,8 @@ module tb_cpr;
     segment_size[segment_count] = new_size;
     segment_err[segment_count] = 0.0;
     segment_ref[segment_count] = 0.0;
+    segment_float_err[segment_count] = 0.0;
+    segment_float_ref[segment_count] = 0.0;
     segment_count++;
     for (int b = 0; b < blocks; b++) begin
       measuring = (b >= blocks / 2) ? segment_count : 0;
@@ -325,8 +381,9 @@ module tb_cpr;
     for (int id = 0; id < segment_count; id++) begin
       real ratio;
       ratio = segment_err[id] / (segment_ref[id] + 1.0);
-      $display("format %0d, A = %0d: error to reference power %f", segment_format[id],
-               32 * (segment_size[id] + 1), ratio);
+      $display("format %0d, A = %0d: error to reference power %f, floating-point twin %f",
+               segment_format[id], 32 * (segment_size[id] + 1), ratio,
+               segment_float_err[id] / (segment_float_ref[id] + 1.0));
       if (segment_ref[id] == 0.0 || ratio > 0.02) begin
         evm_fail++;
         $display("format %0d, A = %0d: phase not recovered", segment_format[id],
@@ -368,6 +425,7 @@ module tb_cpr;
     void'($value$plusargs("linewidth=%f", linewidth));
     process::self().srandom(seed);
     model = msl_cpr_model_new(P);
+    twin = tb_cpr_float_new(P);
     top_format = FMT_SUPPORT[3] ? 3 : 2;
     $display("tb_cpr: P = %0d, CPR_W = %0d, test %s, seed %0d", P, CPR_W, test_name, seed);
     carrier[0] = real'($urandom_range(999, 0)) / 1000.0;
@@ -427,6 +485,61 @@ module tb_cpr;
         $display("window change %0d done, %0d mismatches so far", r, errors);
       end
       segment(top_format, 2, 4 * MIN_GAP);
+    end else if (test_name == "reset") begin
+      // Core resets of random length in mid-traffic, each released into a different first cycle
+      check_quality = 0;
+      for (int r = 0; r < RESETS; r++) begin
+        int run_blocks;
+        int hold;
+        int lead;
+        run_blocks = MIN_GAP + int'($urandom_range(4 * MIN_GAP, 0));
+        commit($urandom_range(top_format, 0), $urandom_range(7, 0));
+        for (int b = 0; b < run_blocks; b++) begin
+          frq_tag[TAG_VALID] = ($urandom_range(7, 0) != 0);
+          frq_tag[TAG_BIDX_LSB+:W_BIDX] = b[W_BIDX-1:0];
+          tick($urandom_range(7, 0) == 0);
+          frq_tag[TAG_COMMIT] = 1'b0;
+        end
+
+        // Hold the reset while blocks keep arriving, valid or not
+        hold = $urandom_range(6, 1);
+        $display("reset %0d in mid-traffic for %0d cycles, %0d mismatches so far", r, hold, errors);
+        rst_n = 1'b0;
+        for (int b = 0; b < hold; b++) begin
+          frq_tag[TAG_VALID]  = $urandom_range(1, 0);
+          frq_tag[TAG_COMMIT] = $urandom_range(1, 0);
+          tick($urandom_range(1, 0) == 0);
+        end
+        rst_n = 1'b1;
+        resets_done++;
+        epoch = 0;
+
+        // Start the next stretch at a new carrier phase, so the unwrap leaves its reset state
+        carrier[0] = real'($urandom_range(999, 0)) / 1000.0;
+        carrier[1] = real'($urandom_range(999, 0)) / 1000.0;
+        frq_tag = '0;
+        case (r % 4)
+          0: frq_tag[TAG_VALID] = 1'b1;
+          1: begin
+            frq_tag[TAG_VALID] = 1'b1;
+            commit($urandom_range(top_format, 0), $urandom_range(7, 0));
+          end
+          2: commit($urandom_range(top_format, 0), $urandom_range(7, 0));
+          default: ;
+        endcase
+        lead = (r % 4 == 3) ? int'($urandom_range(4 * MIN_GAP, 1)) : 0;
+        valid_after_reset = checked_blocks;
+        for (int b = 0; b < lead + EVM_LATENCY + MIN_GAP; b++) begin
+          tick(b < lead && $urandom_range(1, 0) == 0);
+          frq_tag[TAG_COMMIT] = 1'b0;
+          frq_tag[TAG_VALID]  = (b + 1 >= lead);
+        end
+        if (checked_blocks == valid_after_reset) begin
+          errors++;
+          $display("reset %0d: no valid block compared after the release", r);
+        end
+      end
+      $display("%0d resets done", resets_done);
     end else begin
       // Random data, validity and commits
       for (int b = 0; b < 3000; b++) begin
