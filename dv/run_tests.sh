@@ -118,16 +118,18 @@ run_one() {
   echo "$verdict $name ($(tail -n1 "$run/run.time" 2>/dev/null | cut -d' ' -f1) s)"
 }
 
-# Build a testbench, then run its tests one after another
+# Build a testbench, then run its tests on the cores that the build used
 run_group() {
-  local key=$1 i
+  local key=$1 i active=0
   local build=${key%%:*} dir=${key#*:}
   if build_tb "$build" "$dir"; then
     for i in ${members[$key]}; do
       echo "running ${names[$i]}"
-      run_one "$i" >"$results.$i"
-      cat "$results.$i"
+      (run_one "$i" >"$results.$i"; cat "$results.$i") &
+      active=$((active + 1))
+      if [ $active -ge "$build_jobs" ]; then wait -n; active=$((active - 1)); fi
     done
+    wait
   else
     for i in ${members[$key]}; do echo "FAIL ${names[$i]} (build)" | tee "$results.$i"; done
   fi
