@@ -1,11 +1,11 @@
 `verilator_config
 
-// Compile each FFT, FFT stage, PCPE estimator and repeated lane once, as its own
-// hierarchical block. Unit tops stay inlined. Verilator also applies a bind to the
-// stub of a hierarchical block, where the checker's internal signals are undriven,
-// so a module that a checker binds to is never a hierarchical block itself.
-hier_block -module "msl_fft_core"
-hier_block -module "msl_fft_stage"
+// Compile each PCPE estimator and repeated lane once, as its own hierarchical
+// block. Unit tops stay inlined. Verilator also applies a bind to the stub of a
+// hierarchical block, where the checker's internal signals are undriven, so a
+// module that a checker binds to is never a hierarchical block itself. The FFT
+// core and stage are left out, because Verilator 5.052 builds a parameterized
+// hierarchical block but still compiles its instances flat in the parent.
 hier_block -module "msl_cdc_cmul"
 hier_block -module "msl_eq_grad"
 hier_block -module "msl_demap_llr"
