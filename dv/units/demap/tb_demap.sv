@@ -78,6 +78,19 @@ module tb_demap;
   int format_llrs[4];
   int format_missing = 0;
 
+  // Sent point labels under the active table, for the sign check without the model
+  logic [W_DMP_LABEL-1:0] active_labels = '0;
+  bit active_custom[4];
+  int draw_fmt = 0;
+  int draw_coord = 0;
+  int sent_point[2*P];
+  int entry_label[longint];
+  bit entry_custom[longint];
+  int sign_checks[4];
+  int custom_sign_checks[4];
+  int format_changes = 0;
+  int last_beat_fmt = -1;
+
   function automatic int grid_of(input int f);
     return (f == 0) ? GRID_QPSK : (f == 1) ? GRID_QAM16 : (f == 2) ? GRID_QAM32 : GRID_QAM64;
   endfunction
@@ -107,6 +120,7 @@ module tb_demap;
     int c;
     side = side_of(fmt);
     c = 2 * int'($urandom_range(side - 1, 0)) - (side - 1);
+    draw_coord = c;
     case (symbol_mode)
       0: return clamp(c * grid_of(fmt) + int'($urandom_range(40, 0)) - 20);
       1: return clamp((c + 1) * grid_of(fmt));
@@ -131,6 +145,32 @@ module tb_demap;
     half = bits_of(f) / 2;
     return gray(n % (1 << half)) | (gray(n / (1 << half)) << half);
   endfunction
+
+  // Point index of odd grid coordinates (u, v), -1 for a 32QAM corner
+  function automatic int point_of(input int f, input int u, input int v);
+    int side = side_of(f);
+    int row = (v + side - 1) / 2;
+    int column = (u + side - 1) / 2;
+    if (f != 2) return row * side + column;
+    if ((row == 0 || row == 5) && (column == 0 || column == 5)) return -1;
+    return row * side + column - ((row == 0) ? 1 : (row < 5) ? 2 : 3);
+  endfunction
+
+  function automatic int label_of(input logic [W_DMP_LABEL-1:0] table_bits, input int f, input int n);
+    int label = 0;
+    for (int b = 0; b < bits_of(f); b++) label[b] = table_bits[offset_of(f)+bits_of(f)*n+b];
+    return label;
+  endfunction
+
+  // Take the table of a commit block and note which formats differ from the default labels
+  task automatic load_active_labels(input logic [W_DMP_LABEL-1:0] table_bits);
+    active_labels = table_bits;
+    for (int f = 0; f < 4; f++) begin
+      active_custom[f] = 0;
+      for (int n = 0; n < (1 << bits_of(f)); n++)
+        if (label_of(table_bits, f, n) != default_label(f, n)) active_custom[f] = 1;
+    end
+  endtask
 
   // Write labels of every format in one of the table styles
   task automatic write_labels(input int style);
@@ -194,11 +234,22 @@ module tb_demap;
   endfunction
 
   task automatic make_block(input bit commit);
+    int coord_x[2*P];
+    int coord_y[2*P];
     for (int k = 0; k < 2 * P; k++) begin
       in_x[k] = component();
+      coord_x[k] = draw_coord;
       in_y[k] = component();
+      coord_y[k] = draw_coord;
       frm_x[k*W_SYM+:W_SYM] = in_x[k][W_SYM-1:0];
       frm_y[k*W_SYM+:W_SYM] = in_y[k][W_SYM-1:0];
+    end
+
+    // Keep the point of every slot when it is near enough to be decided
+    draw_fmt = fmt;
+    for (int l = 0; l < P; l++) begin
+      sent_point[2*l] = (symbol_mode == 0) ? point_of(fmt, coord_x[2*l], coord_x[2*l+1]) : -1;
+      sent_point[2*l+1] = (symbol_mode == 0) ? point_of(fmt, coord_y[2*l], coord_y[2*l+1]) : -1;
     end
     frm_tag = '0;
     frm_tag[TAG_VALID] = ($urandom_range(19, 0) != 0);
@@ -299,11 +350,39 @@ module tb_demap;
           nonzero_llrs++;
           format_llrs[beat_fmt]++;
         end
+      if (beat_fmt != last_beat_fmt && last_beat_fmt >= 0) format_changes++;
+      last_beat_fmt = beat_fmt;
+      if (!was_held && entry_bidx.exists(cycle - L_DMP)) check_signs(cycle - L_DMP, beat_fmt);
     end
     was_held = m_axis_tvalid && !m_axis_tready;
     if (rst_n && was_held && entry_bidx.exists(cycle - (L_DMP - 1))) begin
       drop_expected = 1;
       drops_since_beat++;
+    end
+  endtask
+
+  // Every LLR of a near point agrees in sign with its label bit, unused slots and
+  // unsupported formats are zero
+  task automatic check_signs(input longint entry, input int beat_fmt);
+    int llr;
+    int label;
+    for (int m = 0; m < 2 * P; m++) begin
+      label = entry_label[entry*2*P+m];
+      for (int i = 0; i < LLR_SLOTS; i++) begin
+        llr = int'($signed(m_axis_tdata[(m*LLR_SLOTS+i)*W_LLR+:W_LLR]));
+        if (llr != 0 && (!FMT_SUPPORT[beat_fmt] || i >= bits_of(beat_fmt))) begin
+          errors++;
+          if (errors <= 20) $display("cycle %0d: slot %0d bit %0d LLR %0d, expected 0", cycle, m, i, llr);
+        end else if (llr != 0 && label >= 0) begin
+          if ((llr < 0) != label[i]) begin
+            errors++;
+            if (errors <= 20) $display("cycle %0d: slot %0d bit %0d LLR %0d against label %0d", cycle,
+                                       m, i, llr, label);
+          end
+          sign_checks[beat_fmt]++;
+          if (entry_custom[entry]) custom_sign_checks[beat_fmt]++;
+        end
+      end
     end
   endtask
 
@@ -319,11 +398,20 @@ module tb_demap;
       reg_stg_cfg = settings;
       make_block(commit_next);
       set_ready();
-      if (!rst_n) active_fmt = 0;
-      else if (frm_tag[TAG_COMMIT]) active_fmt = int'(reg_stg_cfg[CFG_FMT_LSB+:2]);
+      if (!rst_n) begin
+        active_fmt = 0;
+        load_active_labels('0);
+      end else if (frm_tag[TAG_COMMIT]) begin
+        active_fmt = int'(reg_stg_cfg[CFG_FMT_LSB+:2]);
+        load_active_labels(reg_stg_cfg[CFG_DMP_LABEL_LSB+:W_DMP_LABEL]);
+      end
       if (rst_n && seq_llr_en && frm_tag[TAG_VALID] && frm_tag[TAG_ALIGNED]) begin
         entry_bidx[cycle] = int'(frm_tag[TAG_BIDX_LSB+:W_BIDX]);
         entry_fmt[cycle] = active_fmt;
+        entry_custom[cycle] = active_custom[active_fmt];
+        for (int m = 0; m < 2 * P; m++)
+          entry_label[cycle*2*P+m] = (draw_fmt == active_fmt && sent_point[m] >= 0) ?
+              label_of(active_labels, active_fmt, sent_point[m]) : -1;
         enabled_blocks++;
       end
       msl_demap_model_step(model, int'(rst_n), in_x, in_y, int'(frm_tag), reg_stg_cfg,
@@ -431,12 +519,16 @@ module tb_demap;
     $display("%0d beats, %0d delivered, %0d drops, %0d held beats, %0d gap beats, %0d nonzero LLRs",
              beats, delivered, drops, held_checked, gap_beats, nonzero_llrs);
     for (int f = 0; f < 4; f++) begin
-      $display("format %0d: %0d beats, %0d nonzero LLRs", f, format_beats[f], format_llrs[f]);
+      $display("format %0d: %0d beats, %0d nonzero LLRs, %0d signs checked, %0d of them with other labels",
+               f, format_beats[f], format_llrs[f], sign_checks[f], custom_sign_checks[f]);
       if (format_beats[f] == 0 || (FMT_SUPPORT[f] && format_llrs[f] == 0)) format_missing++;
+      if (FMT_SUPPORT[f] && custom_sign_checks[f] == 0) format_missing++;
     end
+    $display("%0d format changes between delivered beats", format_changes);
+    if (format_changes < 20) format_missing++;
     if (drops == 0 || gap_beats == 0 || held_checked == 0)
       $display("TEST FAILED: backpressure not exercised");
-    else if (format_missing != 0) $display("TEST FAILED: a format was not exercised");
+    else if (format_missing != 0) $display("TEST FAILED: a format, label table or format change was not exercised");
     else if (nonzero_llrs == 0) $display("TEST FAILED: no LLRs seen");
     else if (errors != 0) $display("TEST FAILED: %0d mismatches or failed checks", errors);
     else $display("TEST PASSED");
