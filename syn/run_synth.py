@@ -5,22 +5,27 @@ import argparse
 import concurrent.futures
 import glob
 import gzip
-import hashlib
 import json
 import os
 import re
+import resource
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
 REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PERIOD_PS = 2083
+INPUT_DELAY_PS = 80
+OUTPUT_DELAY_PS = 60
 SETUP_PS = 60
-BUFFER_FROM_CELLS = 20000
 CLOCK_TO_Q_PS = 80
+BUFFER_FROM_CELLS = 20000
+BATCH_SIZE = 32
+MEMORY_LIMIT = 5 << 30
 
-# Modules synthesized on their own: the units and every repeated lane
+# Modules synthesized on their own, every other module is flattened into its parent
 BOXES = [
     "msl_ingest",
     "msl_timing",
@@ -34,17 +39,43 @@ BOXES = [
     "msl_ing_lane",
     "msl_ing_gs",
     "msl_tim_lane",
+    "msl_tim_nco",
+    "msl_farrow_tap",
+    "msl_fft_core",
+    "msl_fft_stage",
     "msl_fft_bfly",
     "msl_cdc_cmul",
     "msl_cdc_coef",
+    "msl_cdc_round",
     "msl_cdc_ted",
     "msl_eq_lane",
     "msl_eq_grad",
+    "msl_eq_radius_error",
+    "msl_eq_tap_bank",
     "msl_freq_lane",
+    "msl_freq_pair",
+    "msl_freq_quartic",
+    "msl_cordic",
+    "msl_rotate",
+    "msl_cpr_est",
     "msl_cpr_cov",
+    "msl_cpr_window",
+    "msl_cpr_unwrap",
     "msl_cpr_slicer",
+    "msl_cpr_ctrl",
+    "msl_frame_match",
+    "msl_frame_rotate",
     "msl_demap_llr",
+    "msl_monitor",
+    "msl_regs",
+    "msl_regs_apb",
+    "msl_seq",
 ]
+
+# Inputs tied to a constant in the parent that the child gets as a constant
+TIED_PORTS = {
+    "msl_fft_bfly": ["tw_re", "tw_im"],
+}
 
 STD_LIBS = [
     "asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz",
@@ -62,12 +93,12 @@ MACRO_LIBS = [
     "fakeregfile_128x64.lib",
 ]
 
-UNITS = ["msl_top"] + BOXES[:9]
 PLATFORM = os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"), "platforms", "asap7")
 LEFS = [
     "asap7_tech_1x_201209.lef",
     "asap7sc7p5t_28_R_1x_220121a.lef",
 ] + [name.replace(".lib", ".lef") for name in MACRO_LIBS]
+
 
 def log(message):
     print(f"[{time.strftime('%H:%M:%S')}] {message}", flush=True)
@@ -99,20 +130,35 @@ def declared_parameters():
     return params
 
 
+def verilog_value(value):
+    if re.fullmatch(r"-?\d+", value):
+        return value
+    match = re.fullmatch(r"(\d+)'([01xz]+)", value)
+    if match:
+        return f"{match.group(1)}'b{match.group(2)}"
+    return value
+
+
 def parse_children(path, params_of):
-    """Read the dumped lane cells into (type, parameter tuple) counts."""
+    """Read the dumped lane cells into counts of (type, parameters, tied inputs)."""
     counts = {}
     cell_type = None
     values = {}
+    tied = {}
 
     def close():
         if cell_type is None:
             return
         if cell_type.startswith("fake"):
-            key = (cell_type, ())
+            key = (cell_type, (), ())
         else:
             wanted = params_of[cell_type]
-            key = (cell_type, tuple((name, values[name]) for name in wanted if name in values))
+            params = tuple((name, values[name]) for name in wanted if name in values)
+            ports = TIED_PORTS.get(cell_type, [])
+            if all(port in tied for port in ports):
+                key = (cell_type, params, tuple((port, tied[port]) for port in ports))
+            else:
+                key = (cell_type, params, ())
         counts[key] = counts.get(key, 0) + 1
 
     for line in open(path):
@@ -123,22 +169,16 @@ def parse_children(path, params_of):
             close()
             cell_type = words[1].lstrip("\\")
             values = {}
+            tied = {}
         elif words[0] == "parameter" and cell_type is not None:
-            name = words[-2].lstrip("\\")
-            values[name] = verilog_value(words[-1])
+            values[words[-2].lstrip("\\")] = verilog_value(words[-1])
+        elif words[0] == "connect" and cell_type is not None and len(words) == 3:
+            if re.fullmatch(r"\d+'[01]+", words[2]):
+                tied[words[1].lstrip("\\")] = verilog_value(words[2])
         elif words[0] == "end":
             close()
             cell_type = None
     return counts
-
-
-def verilog_value(value):
-    if re.fullmatch(r"-?\d+", value):
-        return value
-    match = re.fullmatch(r"(\d+)'([01xz]+)", value)
-    if match:
-        return f"{match.group(1)}'b{match.group(2)}"
-    return value
 
 
 def module_name(key, names):
@@ -149,35 +189,68 @@ def module_name(key, names):
     return names[key]
 
 
+def limit_child():
+    os.setsid()
+    os.nice(10)
+    resource.setrlimit(resource.RLIMIT_AS, (MEMORY_LIMIT, MEMORY_LIMIT))
+
+
 def run(command, env_extra, log_path, timeout):
+    """Run a tool niced and memory-limited, and give up on it after timeout seconds."""
     env = dict(os.environ, TMPDIR="/tmp", **env_extra)
+    command = ["/usr/bin/time", "-f", "%e %M %U %S", "-o", log_path + ".time"] + command
     with open(log_path, "w") as handle:
-        result = subprocess.run(command, cwd=REPO, env=env, stdout=handle,
-                                stderr=subprocess.STDOUT, timeout=timeout)
-    return result.returncode
+        process = subprocess.Popen(command, cwd=REPO, env=env, stdout=handle,
+                                   stderr=subprocess.STDOUT, preexec_fn=limit_child)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
 
 
-def yosys_env(build, key, out, lib_dir, mode):
-    params = " ".join(f"{name}={value}" for name, value in key[1])
+def read_time(path):
+    """Return the wall seconds, peak kilobytes and processor seconds of one tool run."""
+    try:
+        words = open(path + ".time").read().split()[-4:]
+        return float(words[0]), int(words[1]), float(words[2]) + float(words[3])
+    except (OSError, ValueError, IndexError):
+        return None
+
+
+def tool_problem(rc, log_path, timeout, tool):
+    if rc == "timeout":
+        return f"{tool} did not finish within {timeout} s"
+    text = open(log_path).read() if os.path.exists(log_path) else ""
+    if rc != 0:
+        # An allocation that fails under the address-space limit ends Yosys with
+        # an uncaught exception and no message of its own
+        usage = read_time(log_path.replace(".log", ".out")) or read_time(log_path)
+        near_limit = usage is not None and usage[1] * 1024 > MEMORY_LIMIT * 0.7
+        if "bad_alloc" in text or "out of memory" in text.lower() or (
+                near_limit and "uncaught exception" in text):
+            return f"{tool} ran out of its {MEMORY_LIMIT >> 30} GB"
+        return f"{tool} exit {rc}"
+    if "Resizing cell port" in text:
+        return "a lane module has two port widths in one parent"
+    if "ERROR" in text:
+        return f"{tool} error"
+    return None
+
+
+def yosys_env(build, top, params, out, lib_dir, mode, boxes, extra=()):
     return {
         "MSL_FLIST": f"rtl/msl_{build}.f",
-        "MSL_TOP": key[0],
-        "MSL_PARAMS": params,
-        "MSL_BOXES": " ".join(BOXES),
+        "MSL_TOP": top,
+        "MSL_PARAMS": " ".join(f"{name}={value}" for name, value in params),
+        "MSL_BOXES": " ".join(boxes),
+        "MSL_EXTRA": " ".join(extra),
         "MSL_OUT": out,
         "MSL_LIB_DIR": lib_dir,
         "MSL_PERIOD_PS": str(PERIOD_PS),
         "MSL_MODE": mode,
     }
-
-
-def check_yosys_log(path):
-    text = open(path).read()
-    if "Resizing cell port" in text:
-        return "a lane module has two port widths in one parent"
-    if "ERROR" in text:
-        return "yosys error"
-    return None
 
 
 def read_box_ports(path):
@@ -203,8 +276,35 @@ def read_box_ports(path):
     return modules
 
 
-def box_liberty(boxes_path, lib_path):
-    """Model each lane as a register bank: inputs need setup, outputs launch at clock-to-q."""
+def read_port_model(report):
+    """Turn the port report of a module into setup and clock-to-output times per bus."""
+    model = {"setup": {}, "clock_to_out": {}, "through": None}
+    for line in open(report + ".ports"):
+        kind, bus, slack = line.split()
+        if slack == "none":
+            continue
+        slack = float(slack)
+        if kind == "input":
+            model["setup"][bus] = round(PERIOD_PS - INPUT_DELAY_PS - slack, 1)
+        elif kind == "output":
+            model["clock_to_out"][bus] = round(PERIOD_PS - OUTPUT_DELAY_PS - slack, 1)
+        else:
+            model["through"] = round(PERIOD_PS - INPUT_DELAY_PS - OUTPUT_DELAY_PS - slack, 1)
+    return model
+
+
+def merge_models(models):
+    """Take the worst setup and clock-to-output of every parameter set of one lane type."""
+    merged = {"setup": {}, "clock_to_out": {}}
+    for model in models:
+        for kind in merged:
+            for bus, value in model[kind].items():
+                merged[kind][bus] = max(value, merged[kind].get(bus, value))
+    return merged
+
+
+def box_liberty(boxes_path, lib_path, models):
+    """Model each lane by the setup and clock-to-output times its own timing run found."""
     modules = read_box_ports(boxes_path)
     lines = [
         "library (msl_lanes) {",
@@ -222,13 +322,17 @@ def box_liberty(boxes_path, lib_path):
     widths = set()
     cells = []
     unclocked = []
-    for name, module in sorted(modules.items()):
+    assumed = []
+    for name, ports in sorted(modules.items()):
         if name.startswith("fake"):
             continue
-        ports = module
         clocked = "clk" in ports
         if not clocked:
             unclocked.append(name)
+        model = models.get(name)
+        if model is None:
+            assumed.append(name)
+            model = {"setup": {}, "clock_to_out": {}}
         cell = [f"  cell ({name}) {{", "    area : 0;"]
         for port, info in ports.items():
             width = info["width"]
@@ -238,27 +342,29 @@ def box_liberty(boxes_path, lib_path):
             if width > 1:
                 widths.add((width, offset, info["upto"]))
                 cell.append(f"      bus_type : bus_{width}_{offset}_{int(info['upto'])};")
-            cell.append(f"      direction : {'output' if info['direction'] == 'output' else 'input'};")
+            output = info["direction"] == "output"
+            cell.append(f"      direction : {'output' if output else 'input'};")
             if port == "clk":
                 cell.append("      clock : true;")
-            if info["direction"] == "output":
-                cell.append("      max_capacitance : 100;")
-            else:
-                cell.append("      capacitance : 1;")
-            if clocked and port != "clk" and "rst_n" not in port:
-                if info["direction"] == "output":
+            cell.append("      max_capacitance : 100;" if output else "      capacitance : 1;")
+            timed = clocked and port != "clk" and "rst_n" not in port
+            if timed and output:
+                delay = model["clock_to_out"].get(port, CLOCK_TO_Q_PS if name in assumed else None)
+                if delay is not None:
                     cell += [
                         '      timing () { related_pin : "clk"; timing_type : rising_edge;',
-                        f'        cell_rise (scalar) {{ values ("{CLOCK_TO_Q_PS}"); }}',
-                        f'        cell_fall (scalar) {{ values ("{CLOCK_TO_Q_PS}"); }}',
+                        f'        cell_rise (scalar) {{ values ("{delay}"); }}',
+                        f'        cell_fall (scalar) {{ values ("{delay}"); }}',
                         '        rise_transition (scalar) { values ("20"); }',
                         '        fall_transition (scalar) { values ("20"); } }',
                     ]
-                else:
+            elif timed:
+                setup = model["setup"].get(port, SETUP_PS if name in assumed else None)
+                if setup is not None:
                     cell += [
                         '      timing () { related_pin : "clk"; timing_type : setup_rising;',
-                        f'        rise_constraint (scalar) {{ values ("{SETUP_PS}"); }}',
-                        f'        fall_constraint (scalar) {{ values ("{SETUP_PS}"); }} }}',
+                        f'        rise_constraint (scalar) {{ values ("{setup}"); }}',
+                        f'        fall_constraint (scalar) {{ values ("{setup}"); }} }}',
                     ]
             cell.append("    }")
         cell.append("  }")
@@ -279,7 +385,7 @@ def box_liberty(boxes_path, lib_path):
     lines += cells + ["}"]
     with open(lib_path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    return unclocked
+    return unclocked, assumed
 
 
 def box_lef(boxes_path, lef_path):
@@ -313,6 +419,23 @@ def strip_lane_parameters(netlist, lane_types):
         handle.write(text)
 
 
+def register_names(netlist, cells):
+    """Name flops after the register bit on their output, as the RTL calls it."""
+    names = {}
+    wanted = set(cells)
+    pattern = re.compile(r"^\s*\w*DFF\w* (\S+) \((.*?)\);", re.M | re.S)
+    for match in pattern.finditer(open(netlist).read()):
+        if match.group(1) in wanted:
+            output = re.search(r"\.QN?\(([^()]*)\)", match.group(2))
+            data = re.search(r"\.D\(([^()]*)\)", match.group(2))
+            for net in (output, data):
+                name = net.group(1).strip().lstrip("\\") if net else ""
+                if name and not name.startswith("_"):
+                    names[match.group(1)] = name if net is output else f"{name} (D)"
+                    break
+    return names
+
+
 def parse_timing(report):
     result = {"slack": None, "paths": []}
     for line in open(report + ".slack"):
@@ -330,363 +453,684 @@ def parse_timing(report):
     return result
 
 
-def synthesize(build, key, name, work, lib_dir):
-    out = os.path.join(work, name)
-    started = time.time()
-    yosys_log = out + ".yosys.log"
-    rc = run(["yosys", "-q", "-l", yosys_log, "-c", "syn/synth.tcl"],
-             yosys_env(build, key, out, lib_dir, "synth"), out + ".yosys.out", 3600)
-    problem = check_yosys_log(yosys_log) if rc == 0 else f"yosys exit {rc}"
-    record = {"name": name, "type": key[0], "params": dict(key[1]), "error": problem}
-    if problem:
-        return record
-    stat = json.load(open(out + ".stat"))["design"]
-    rtl = json.load(open(out + ".rtl.stat"))["design"]
-    record["cells"] = stat["num_cells"] - sum(
-        count for cell, count in stat["num_cells_by_type"].items() if not cell.endswith("_R"))
-    record["area"] = stat["area"]
-    record["multipliers"] = rtl["num_cells_by_type"].get("$mul", 0)
 
-    # Time the module with its lanes as register banks
-    lanes = [cell for cell in stat["num_cells_by_type"] if not cell.endswith("_R")]
-    unclocked = box_liberty(out + ".boxes.il", out + ".lanes.lib")
-    strip_lane_parameters(out + ".v", [cell for cell in lanes if not cell.startswith("fake")])
-    box_lef(out + ".boxes.il", out + ".lanes.lef")
-    libs = sorted(glob.glob(os.path.join(lib_dir, "*.lib"))) + [out + ".lanes.lib"]
-    lefs = [os.path.join(PLATFORM, "lef", name) for name in LEFS] + [out + ".lanes.lef"]
-    timer = "openroad" if record["cells"] > BUFFER_FROM_CELLS else "sta"
-    rc = run([timer, "-no_init", "-exit", "syn/sta.tcl"], {
-        "MSL_LEFS": " ".join(lefs),
-        "MSL_STA_LIBS": " ".join(libs),
-        "MSL_NETLIST": out + ".v",
-        "MSL_TOP": key[0],
-        "MSL_REPORT": out,
-    }, out + ".sta.log", 3600)
-    sta_log = open(out + ".sta.log").read()
-    if rc != 0 or "Error" in sta_log or "ERROR" in sta_log:
-        record["error"] = f"timing failed, see {out}.sta.log"
-        return record
-    record.update(parse_timing(out))
-    inserted = re.findall(r"Inserted (\d+) \S*\s*(?:input )?buffers", sta_log)
-    record["buffers"] = sum(int(number) for number in inserted)
-    record["timer"] = timer
-    if unclocked:
-        record["error"] = "lanes without a clock: " + " ".join(unclocked)
-    record["seconds"] = round(time.time() - started)
-    return record
+def cell_areas(lib_dir):
+    areas = {}
+    for path in glob.glob(os.path.join(lib_dir, "*.lib")):
+        text = open(path).read()
+        for name, area in re.findall(r"cell\s*\(\s*(\w+)\s*\)\s*\{.*?area\s*:\s*([\d.]+)", text, re.S):
+            areas[name] = float(area)
+    return areas
 
 
-BATCH = []
-BATCH_SIZE = 48
+class Flow:
+    """Synthesis and timing of the unique modules of one or more builds."""
 
+    def __init__(self, out_root, jobs, time_limit, reuse=False):
+        self.reuse = reuse
+        self.out_root = out_root
+        self.lib_dir = os.path.join(out_root, "lib")
+        self.jobs = jobs
+        self.time_limit = time_limit
+        self.params_of = declared_parameters()
+        self.build_free = self.modules_without_includes()
+        self.names = {}
+        self.records = {}
+        self.models = {}
+        self.edges = {}
+        self.ports = {}
+        prepare_libs(self.lib_dir)
+        self.cell_area = cell_areas(self.lib_dir)
 
-def batch_wrapper(path, name, keys):
-    """Write a wrapper that instantiates each butterfly parameter set once."""
-    width = 16 * len(keys)
-    ports = ["a_re", "a_im", "b_re", "b_im", "top_re", "top_im", "bot_re", "bot_im"]
-    lines = ["// Butterfly batch for synthesis", "", f"module {name} (", "    clk,"]
-    lines += [f"    {port}{',' if index < len(ports) - 1 else ''}" for index, port in enumerate(ports)]
-    lines += [");", "", "  input wire clk;"]
-    lines += [f"  {'input' if port[0] in 'ab' else 'output'} wire [{width - 1}:0] {port};"
-              for port in ports]
-    for index, key in enumerate(keys):
-        params = ", ".join(f".{param}({value})" for param, value in key[1])
-        connections = ", ".join([".clk(clk)"] + [f".{port}({port}[{16 * index}+:16])" for port in ports])
-        lines += ["", f"  {key[0]} #({params}) u_{index} ({connections});"]
-    lines += ["", "endmodule"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+    def modules_without_includes(self):
+        free = set()
+        for path in glob.glob(os.path.join(REPO, "rtl", "*", "*.v")):
+            text = open(path).read()
+            match = re.search(r"^module\s+(\w+)", text, re.M)
+            if match and "`include" not in text:
+                free.add(match.group(1))
+        return free
 
+    def scoped(self, build, key):
+        return ("any" if key[0] in self.build_free else build, key)
 
-def synthesize_batch(build, keys, names, work, lib_dir, batch_name):
-    """Synthesize many small lanes in one run, each kept as its own module."""
-    out = os.path.join(work, batch_name)
-    batch_wrapper(out + ".wrapper.v", batch_name, keys)
-    started = time.time()
-    env = yosys_env(build, (batch_name, ()), out, lib_dir, "batch")
-    env.update({"MSL_BOXES": "", "MSL_BATCH": " ".join(BATCH), "MSL_WRAPPER": out + ".wrapper.v"})
-    rc = run(["yosys", "-q", "-l", out + ".yosys.log", "-c", "syn/synth.tcl"], env,
-             out + ".yosys.out", 3600)
-    problem = check_yosys_log(out + ".yosys.log") if rc == 0 else f"yosys exit {rc}"
-    records = [{"name": names[key], "type": key[0], "params": dict(key[1]), "error": problem,
-                "batch": batch_name} for key in keys]
-    if problem:
-        return records
-    stat = json.load(open(out + ".stat"))["modules"]
-    rtl = json.load(open(out + ".rtl.stat"))["modules"]
-    libs = sorted(glob.glob(os.path.join(lib_dir, "*.lib")))
-    instances = [f"u_{index}" for index in range(len(keys))]
-    rc = run(["sta", "-no_init", "-exit", "syn/sta.tcl"], {
-        "MSL_STA_LIBS": " ".join(libs),
-        "MSL_NETLIST": out + ".v",
-        "MSL_TOP": batch_name,
-        "MSL_REPORT": out,
-        "MSL_INSTANCES": " ".join(instances),
-    }, out + ".sta.log", 3600)
-    sta_log = open(out + ".sta.log").read()
-    timing = {}
-    if rc == 0 and "Error" not in sta_log:
+    def name(self, skey):
+        scope_names = self.names.setdefault(skey[0], {})
+        return module_name(skey[1], scope_names)
+
+    def work(self, scope):
+        path = os.path.join(self.out_root, scope)
+        os.makedirs(path, exist_ok=True)
+        return path
+
+    def discover(self, build):
+        """Walk the hierarchy from the top, one elaboration per module and parameter set."""
+        work = self.work(build)
+        edges = {}
+        level = [("msl_top", (), ())]
+        done = set()
+        with concurrent.futures.ThreadPoolExecutor(self.jobs) as pool:
+            while level:
+                futures = {}
+                for key in level:
+                    shape = (key[0], key[1])
+                    if shape in done or shape in futures:
+                        continue
+                    out = os.path.join(work, "list_" + "_".join([key[0]] + [
+                        f"{name}{value}" for name, value in key[1]]).replace("'", ""))
+                    if self.reuse and self.newer_than_sources(out + ".children"):
+                        futures[shape] = (out, pool.submit(lambda: 0))
+                        continue
+                    futures[shape] = (out, pool.submit(
+                        run, ["yosys", "-q", "-l", out + ".list.log", "-c", "syn/synth.tcl"],
+                        yosys_env(build, key[0], key[1], out, self.lib_dir, "list", BOXES),
+                        out + ".list.out", self.time_limit))
+                shapes = {}
+                for shape, (out, future) in futures.items():
+                    problem = tool_problem(future.result(), out + ".list.log", self.time_limit,
+                                           "yosys")
+                    if problem:
+                        sys.exit(f"elaboration of {shape[0]} failed: {problem}, see {out}.list.log")
+                    shapes[shape] = parse_children(out + ".children", self.params_of)
+                    self.ports[(build, shape)] = out + ".ports"
+                    done.add(shape)
+                following = []
+                for key in level:
+                    shape = (key[0], key[1])
+                    if shape in shapes:
+                        edges[shape] = shapes[shape]
+                for key in level:
+                    edges[key] = edges[(key[0], key[1])]
+                    for child in edges[key]:
+                        if not child[0].startswith("fake") and child not in edges \
+                                and child not in following:
+                            following.append(child)
+                level = following
+        keyed = {key: children for key, children in edges.items() if len(key) == 3}
+        self.edges[build] = keyed
+        return keyed
+
+    def instance_counts(self, build):
+        edges = self.edges[build]
+        counts = {("msl_top", (), ()): 1}
+        order = []
+
+        def visit(key, seen):
+            if key in seen:
+                return
+            seen.add(key)
+            for child in edges.get(key, {}):
+                visit(child, seen)
+            order.append(key)
+
+        visit(("msl_top", (), ()), set())
+        for key in reversed(order):
+            for child, number in edges.get(key, {}).items():
+                counts[child] = counts.get(child, 0) + counts.get(key, 0) * number
+        return counts
+
+    # Synthesis of one module with its lanes as black boxes
+    def synth_module(self, build, skey):
+        key = skey[1]
+        name = self.name(skey)
+        out = os.path.join(self.work(skey[0]), name)
+        started = time.time()
+        if self.reusable(out, key[0]):
+            rc = 0
+        else:
+            rc = run(["yosys", "-q", "-l", out + ".yosys.log", "-c", "syn/synth.tcl"],
+                     yosys_env(build, key[0], key[1], out, self.lib_dir, "synth", BOXES),
+                     out + ".yosys.out", self.time_limit)
+        record = {"name": name, "type": key[0], "params": dict(key[1]), "tied": dict(key[2]),
+                  "out": out, "error": tool_problem(rc, out + ".yosys.log", self.time_limit,
+                                                    "yosys")}
+        record["synth_seconds"] = round(time.time() - started)
+        record["synth_usage"] = read_time(out + ".yosys.out")
+        if record["error"]:
+            return [(skey, record)]
+        stat = json.load(open(out + ".stat"))["design"]
+        rtl = json.load(open(out + ".rtl.stat"))["design"]
+        self.fill_stat(record, stat, rtl)
+        record["top"] = key[0]
+        return [(skey, record)]
+
+    def fill_stat(self, record, stat, rtl):
+        by_type = stat["num_cells_by_type"]
+        record["cells"] = sum(count for cell, count in by_type.items() if cell.endswith("_R"))
+        record["macro_area"] = sum(count * self.cell_area[cell] for cell, count in by_type.items()
+                                   if cell.startswith("fake"))
+        record["area"] = sum(count * self.cell_area[cell] for cell, count in by_type.items()
+                             if cell.endswith("_R"))
+        record["lanes"] = [cell for cell in by_type
+                           if not cell.endswith("_R") and not cell.startswith("fake")]
+        record["multipliers"] = sum(rtl["num_cells_by_type"].get(cell, 0)
+                                    for cell in ("$mul", "$macc", "$macc_v2"))
+
+    # Synthesis of tied lanes, each through a wrapper that drives the tied inputs
+    def synth_batch(self, build, skeys, batch_name):
+        out = os.path.join(self.work(skeys[0][0]), batch_name)
+        wrappers = []
+        lines = [f"// Tied-input wrappers for synthesis, written by syn/run_synth.py", ""]
+        top_ports = []
+        top_body = []
+        for index, skey in enumerate(skeys):
+            key = skey[1]
+            ports = self.port_list(build, key)
+            tied = dict(key[2])
+            wrapper = f"{batch_name}_w{index}"
+            wrappers.append(wrapper)
+            free = [port for port in ports if port[0] not in tied]
+            lines += [f"module {wrapper} ("]
+            lines += [f"    {port[0]}{',' if number < len(free) - 1 else ''}"
+                      for number, port in enumerate(free)]
+            lines += [");", ""]
+            for port, direction, width in free:
+                lines.append(f"  {direction} wire [{width - 1}:0] {port};")
+            params = ", ".join(f".{param}({value})" for param, value in key[1])
+            connections = [f".{port}({port})" for port, _, _ in free]
+            connections += [f".{port}({value})" for port, value in key[2]]
+            lines += ["", f"  {key[0]} #({params}) u_lane ({', '.join(connections)});", "",
+                      "endmodule", ""]
+            for port, direction, width in free:
+                top_ports.append((f"u{index}_{port}", direction, width))
+            top_body.append(f"  {wrapper} u_{index} (" + ", ".join(
+                f".{port}({'clk' if port == 'clk' else f'u{index}_{port}'})"
+                for port, _, _ in free) + ");")
+        top_ports = [port for port in top_ports if not port[0].endswith("_clk")]
+        lines += [f"module {batch_name} (", "    clk,"]
+        lines += [f"    {port[0]}{',' if number < len(top_ports) - 1 else ''}"
+                  for number, port in enumerate(top_ports)]
+        lines += [");", "", "  input wire clk;"]
+        lines += [f"  {direction} wire [{width - 1}:0] {port};" for port, direction, width in top_ports]
+        lines += [""] + top_body + ["", "endmodule", ""]
+        with open(out + ".wrapper.v", "w") as handle:
+            handle.write("\n".join(lines))
+
+        started = time.time()
+        env = yosys_env(build, batch_name, (), out, self.lib_dir, "batch",
+                        [box for box in BOXES if box != skeys[0][1][0]], [out + ".wrapper.v"])
+        env["MSL_BATCH"] = " ".join(wrappers)
+        if self.reusable(out, skeys[0][1][0]):
+            rc = 0
+        else:
+            rc = run(["yosys", "-q", "-l", out + ".yosys.log", "-c", "syn/synth.tcl"], env,
+                     out + ".yosys.out", self.time_limit)
+        problem = tool_problem(rc, out + ".yosys.log", self.time_limit, "yosys")
+        results = []
+        if not problem:
+            stat = json.load(open(out + ".stat"))["modules"]
+            const = json.load(open(out + ".const.stat"))["modules"]
+        for index, skey in enumerate(skeys):
+            key = skey[1]
+            record = {"name": self.name(skey), "type": key[0], "params": dict(key[1]),
+                      "tied": dict(key[2]), "out": out, "batch": batch_name,
+                      "instance": f"u_{index}", "error": problem,
+                      "synth_seconds": round(time.time() - started),
+                      "synth_usage": read_time(out + ".yosys.out") if index == 0 else None}
+            if not problem:
+                module = self.find_module(stat, wrappers[index])
+                if module is None:
+                    record["error"] = f"no netlist for {wrappers[index]} in {batch_name}"
+                else:
+                    self.fill_stat(record, stat[module], const[self.find_module(const, wrappers[index])])
+            results.append((skey, record))
+        return results
+
+    @staticmethod
+    def newer_than_sources(path, module=None):
+        """Compare with the module's own file, the include files, the flattened helpers and the script."""
+        if not os.path.exists(path):
+            return False
+        sources = []
+        for source in glob.glob(os.path.join(REPO, "rtl", "**", "*.v*"), recursive=True):
+            name = os.path.splitext(os.path.basename(source))[0]
+            if module is None or name == module or name not in BOXES:
+                sources.append(source)
+        sources.append(os.path.join(REPO, "syn", "synth.tcl"))
+        return os.path.getmtime(path) > max(os.path.getmtime(source) for source in sources)
+
+    def reusable(self, out, module=None):
+        """Keep a netlist of an earlier run when asked to and when its sources are older."""
+        return self.reuse and self.newer_than_sources(out + ".stat", module) and "Time spent" in open(
+            out + ".yosys.log").read()
+
+    def load(self, path):
+        """Read the records of an earlier run."""
+        for row in json.load(open(path)):
+            key = (row["key"][0], tuple(tuple(item) for item in row["key"][1]),
+                   tuple(tuple(item) for item in row["key"][2]))
+            self.records[(row["scope"], key)] = row
+            self.names.setdefault(row["scope"], {})[key] = row["name"]
+
+    @staticmethod
+    def find_module(modules, wrapper):
+        for name in modules:
+            bare = name.lstrip("\\")
+            if bare == wrapper or bare.startswith(wrapper + "$"):
+                return name
+        return None
+
+    def port_list(self, build, key):
+        ports = []
+        for line in open(self.ports[(build, (key[0], key[1]))]):
+            words = line.split()
+            if words and words[0] == "wire":
+                direction = "input" if "input" in words else "output"
+                width = int(words[words.index("width") + 1]) if "width" in words else 1
+                ports.append((words[-1].lstrip("\\"), direction, width))
+        return ports
+
+    # Timing of one module, its lanes modelled by their own timing runs
+    def time_module(self, build, skey):
+        record = self.records[skey]
+        if record.get("batch"):
+            return
+        out = record["out"]
+        started = time.time()
+        models = {}
+        for child in self.edges[build].get(skey[1], {}):
+            if child[0].startswith("fake"):
+                continue
+            model = self.models.get(self.scoped(build, child))
+            models.setdefault(child[0], []).append(model)
+        merged = {name: merge_models(found) for name, found in models.items()
+                  if all(model is not None for model in found)}
+        earlier = open(out + ".lanes.lib").read() if os.path.exists(out + ".lanes.lib") else None
+        unclocked, assumed = box_liberty(out + ".boxes.il", out + ".lanes.lib", merged)
+        strip_lane_parameters(out + ".v", record["lanes"])
+        box_lef(out + ".boxes.il", out + ".lanes.lef")
+        libs = sorted(glob.glob(os.path.join(self.lib_dir, "*.lib"))) + [out + ".lanes.lib"]
+        lefs = [os.path.join(PLATFORM, "lef", name) for name in LEFS] + [out + ".lanes.lef"]
+        timer = "openroad" if record["cells"] > BUFFER_FROM_CELLS else "sta"
+
+        # Keep the timing of an earlier run when the netlist and the lane models are the same
+        script = os.path.join(REPO, "syn", "sta.tcl")
+        same = (self.reuse and earlier == open(out + ".lanes.lib").read()
+                and os.path.exists(out + ".ports")
+                and os.path.getmtime(out + ".ports") > os.path.getmtime(out + ".stat")
+                and os.path.getmtime(out + ".ports") > os.path.getmtime(script))
+        rc = 0 if same else run([timer, "-no_init", "-exit", "syn/sta.tcl"], {
+            "MSL_LEFS": " ".join(lefs),
+            "MSL_STA_LIBS": " ".join(libs),
+            "MSL_NETLIST": out + ".v",
+            "MSL_TOP": record["top"],
+            "MSL_REPORT": out,
+        }, out + ".sta.log", self.time_limit)
+        record["sta_seconds"] = round(time.time() - started)
+        record["sta_usage"] = read_time(out + ".sta.log")
+        problem = tool_problem(rc, out + ".sta.log", self.time_limit, timer)
+        sta_log = open(out + ".sta.log").read()
+        if problem or "Error" in sta_log:
+            record["error"] = problem or f"timing failed, see {out}.sta.log"
+            return
+        record.update(parse_timing(out))
+        self.name_paths(record)
+        inserted = re.findall(r"Inserted (\d+) \S*\s*(?:input )?buffers", sta_log)
+        record["buffers"] = sum(int(number) for number in inserted)
+        record["timer"] = timer
+        record["assumed"] = assumed
+        model = read_port_model(out)
+        record["through"] = model["through"]
+        self.models[skey] = model
+        if unclocked:
+            record["error"] = "lanes without a clock: " + " ".join(unclocked)
+
+    @staticmethod
+    def name_paths(record):
+        paths = [path for path in record.get("paths", []) if path["slack"] < 0]
+        flops = [path[side].split()[0] for path in paths for side in ("start", "end")]
+        if not flops or record.get("batch") or not os.path.exists(record["out"] + ".v"):
+            return
+        names = register_names(record["out"] + ".v", flops)
+        for path in paths:
+            for side in ("start", "end"):
+                cell = path[side].split()[0]
+                path[side] = names.get(cell, path[side])
+
+    def time_batch(self, build, skeys):
+        first = self.records[skeys[0]]
+        out = first["out"]
+        started = time.time()
+        libs = sorted(glob.glob(os.path.join(self.lib_dir, "*.lib")))
+        instances = [self.records[skey]["instance"] for skey in skeys]
+        rc = run(["sta", "-no_init", "-exit", "syn/sta.tcl"], {
+            "MSL_STA_LIBS": " ".join(libs),
+            "MSL_NETLIST": out + ".v",
+            "MSL_TOP": first["batch"],
+            "MSL_REPORT": out,
+            "MSL_INSTANCES": " ".join(instances),
+        }, out + ".sta.log", self.time_limit)
+        problem = tool_problem(rc, out + ".sta.log", self.time_limit, "sta")
+        first["sta_usage"] = read_time(out + ".sta.log")
+        if problem or "Error" in open(out + ".sta.log").read():
+            for skey in skeys:
+                self.records[skey]["error"] = problem or f"timing failed, see {out}.sta.log"
+            return
+        internal = {}
         for line in open(out + ".instances"):
             inst, slack, start, end = line.split()
-            timing[inst] = {"slack": round(float(slack), 1),
-                            "paths": [{"start": start, "end": end, "slack": round(float(slack), 1)}]}
-    for index, (key, record) in enumerate(zip(keys, records)):
-        module = f"\\{key[0]}${batch_name}.u_{index}"
-        if module not in stat or f"u_{index}" not in timing:
-            record["error"] = f"no result for u_{index} in {batch_name}"
-            continue
-        record["cells"] = stat[module]["num_cells"]
-        record["area"] = stat[module]["area"]
-        scope = f"{batch_name}.u_{index}"
-        record["multipliers"] = sum(
-            info["num_cells_by_type"].get("$mul", 0) for name, info in rtl.items()
-            if name.endswith(scope) or scope + "." in name)
-        record.update(timing[f"u_{index}"])
-        record["buffers"] = 0
-        record["timer"] = "sta"
-        record["seconds"] = round(time.time() - started)
-    return records
+            internal[inst] = {"start": start, "end": end, "slack": round(float(slack), 1)}
+        rows = [line.split() for line in open(out + ".ports")]
+        for skey in skeys:
+            record = self.records[skey]
+            prefix = "u" + record["instance"][2:] + "_"
+            lines = [f"{kind} {bus[len(prefix):]} {slack}\n" for kind, bus, slack in rows
+                     if bus.startswith(prefix)]
+            with open(out + f".{record['instance']}.ports", "w") as handle:
+                handle.writelines(lines)
+            model = read_port_model(out + f".{record['instance']}")
+            slacks = [internal[record["instance"]]["slack"]] + [
+                float(slack) for _, _, slack in (line.split() for line in lines) if slack != "none"]
+            record["slack"] = round(min(slacks), 1)
+            record["paths"] = [internal[record["instance"]]]
+            record["through"] = None
+            record["timer"] = "sta"
+            record["sta_seconds"] = round(time.time() - started)
+            self.models[skey] = model
 
-
-def is_current(path, log_path):
-    """Reuse an elaboration that is newer than every source file."""
-    if not os.path.exists(path) or not os.path.exists(log_path):
-        return False
-    sources = glob.glob(os.path.join(REPO, "rtl", "**", "*.v*"), recursive=True)
-    return (os.path.getmtime(path) > max(os.path.getmtime(source) for source in sources)
-            and "End of script" in open(log_path).read())
-
-
-def discover(build, work, lib_dir, params_of, jobs):
-    """Walk the hierarchy from the top, one elaboration per unique module."""
-    names = {}
-    edges = {}
-    level = [("msl_top", ())]
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        while level:
-            futures = {}
-            for key in level:
-                name = module_name(key, names)
-                out = os.path.join(work, name)
-                if key[0] in BATCH:
-                    open(out + ".children", "w").close()
-                    futures[key] = pool.submit(lambda: 0)
+    def plan(self, builds):
+        """List the synthesis runs, each unique module once, tied lanes in batches."""
+        single = {}
+        tied = {}
+        for build in builds:
+            for key in self.instance_counts(build):
+                if key[0].startswith("fake"):
                     continue
-                if is_current(out + ".children", out + ".list.log"):
-                    futures[key] = pool.submit(lambda: 0)
-                    continue
-                futures[key] = pool.submit(
-                    run, ["yosys", "-q", "-l", out + ".list.log", "-c", "syn/synth.tcl"],
-                    yosys_env(build, key, out, lib_dir, "list"), out + ".list.out", 3600)
-            following = []
-            for key, future in futures.items():
-                out = os.path.join(work, names[key])
-                problem = None
-                if future.result() != 0:
-                    problem = "exit"
-                elif key[0] not in BATCH:
-                    problem = check_yosys_log(out + ".list.log")
-                if problem:
-                    sys.exit(f"elaboration of {names[key]} failed: {problem}, see {out}.list.log")
-                edges[key] = parse_children(out + ".children", params_of)
-                for child in edges[key]:
-                    if child[0].startswith("fake"):
+                skey = self.scoped(build, key)
+                if key[2]:
+                    tied.setdefault((skey[0], key[0]), {}).setdefault(skey, build)
+                    reference = self.scoped(build, (key[0], key[1], ()))
+                    single.setdefault(reference, build)
+                else:
+                    single.setdefault(skey, build)
+        runs = [("module", build, [skey]) for skey, build in single.items()]
+        for group in tied.values():
+            members = sorted(group.items(), key=lambda item: (
+                dict(item[0][1][1]).get("SHIFT") != "1", item[0]))
+            for first in range(0, len(members), BATCH_SIZE):
+                chunk = members[first:first + BATCH_SIZE]
+                runs.append(("batch", chunk[0][1], [skey for skey, _ in chunk]))
+        return runs
+
+    def children_of(self, skey, build):
+        return [self.scoped(build, child) for child in self.edges[build].get(skey[1], {})
+                if not child[0].startswith("fake")]
+
+    def execute(self, runs, previous):
+        """Run synthesis and timing with at most jobs tools at a time, children timed first."""
+        def weight(entry):
+            kind, build, skeys = entry
+            name = self.name(skeys[0])
+            return -previous.get(name, 10000 if kind == "module" else 20000)
+
+        waiting = sorted(runs, key=weight)
+        self.run_table = list(waiting)
+        batch_of = {}
+        build_of = {}
+        for number, (kind, build, skeys) in enumerate(waiting):
+            for skey in skeys:
+                batch_of[skey] = number
+                build_of[skey] = build
+        synthesized = set()
+        timed = set()
+        timing_started = set()
+        total = len(waiting)
+        finished = 0
+        with concurrent.futures.ThreadPoolExecutor(self.jobs) as pool:
+            running = {}
+            while waiting or running:
+                # Start timing runs whose children are all timed, then new syntheses
+                while len(running) < self.jobs:
+                    ready = None
+                    for skey in list(synthesized):
+                        group = batch_of[skey]
+                        if group in timing_started:
+                            continue
+                        kind, build, skeys = self.run_table[group]
+                        if all(member in synthesized for member in skeys) and all(
+                                child in timed for member in skeys
+                                for child in self.children_of(member, build_of[member])):
+                            ready = group
+                            break
+                    if ready is not None:
+                        timing_started.add(ready)
+                        kind, build, skeys = self.run_table[ready]
+                        future = pool.submit(self.time_run, kind, build, skeys)
+                        running[future] = ("time", ready)
                         continue
-                    if child not in edges and child not in following:
-                        following.append(child)
-            level = following
-    return names, edges
+                    if not waiting:
+                        break
+                    kind, build, skeys = waiting.pop(0)
+                    if kind == "module":
+                        future = pool.submit(self.synth_module, build, skeys[0])
+                    else:
+                        future = pool.submit(self.synth_batch, build, skeys,
+                                             f"tied_{batch_of[skeys[0]]}")
+                    running[future] = ("synth", batch_of[skeys[0]])
+                if not running:
+                    break
+                done, _ = concurrent.futures.wait(running, return_when="FIRST_COMPLETED")
+                for future in done:
+                    step, group = running.pop(future)
+                    kind, build, skeys = self.run_table[group]
+                    if future.exception() is not None:
+                        log(f"{self.name(skeys[0])}: {step} step raised {future.exception()!r}")
+                    if step == "synth":
+                        if future.exception() is not None:
+                            results = [(skey, {"name": self.name(skey), "type": skey[1][0],
+                                               "params": dict(skey[1][1]), "tied": dict(skey[1][2]),
+                                               "error": f"flow error {future.exception()!r}"})
+                                       for skey in skeys]
+                        else:
+                            results = future.result()
+                        for skey, record in results:
+                            self.records[skey] = record
+                            synthesized.add(skey)
+                        failed = [skey for skey in skeys if self.records[skey]["error"]]
+                        for skey in failed:
+                            timed.add(skey)
+                        if len(failed) == len(skeys):
+                            timing_started.add(group)
+                            finished += 1
+                            log(f"{finished}/{total} {self.name(skeys[0])}: "
+                                f"{self.records[skeys[0]]['error']}")
+                    else:
+                        if future.exception() is not None:
+                            for skey in skeys:
+                                self.records[skey]["error"] = f"flow error {future.exception()!r}"
+                        timed.update(skeys)
+                        finished += 1
+                        record = self.records[skeys[0]]
+                        more = f" and {len(skeys) - 1} more" if len(skeys) > 1 else ""
+                        state = record["error"] or f"worst slack {record.get('slack')} ps"
+                        log(f"{finished}/{total} {record['name']}{more} ({skeys[0][0]}): "
+                            f"{record.get('cells')} cells, {state}")
+                    self.save()
 
-
-def instance_counts(edges):
-    counts = {("msl_top", ()): 1}
-    order = []
-
-    def visit(key, seen):
-        if key in seen:
-            return
-        seen.add(key)
-        for child in edges.get(key, {}):
-            visit(child, seen)
-        order.append(key)
-
-    visit(("msl_top", ()), set())
-    for key in reversed(order):
-        for child, number in edges.get(key, {}).items():
-            counts[child] = counts.get(child, 0) + counts.get(key, 0) * number
-    return counts
-
-
-def short_params(params):
-    return ", ".join(f"{name}={value}" for name, value in params.items())
-
-
-def summarize(build, records):
-    """Write the module table and the build totals of one build."""
-    lines = [f"## {build} build", "",
-             "| Module | Parameters | Instances | Cells | Area (um2) | Worst setup slack (ps) |",
-             "|---|---|---|---|---|---|"]
-    totals = {"cells": 0, "area": 0.0, "macros": {}}
-    failing = []
-    errors = []
-    groups = {}
-    for record in sorted(records, key=lambda item: item["name"]):
-        if record["error"]:
-            errors.append(f"{record['name']}: {record['error']}")
-        if "cells" not in record:
-            continue
-        count = record["count"]
-        totals["cells"] += count * record["cells"]
-        totals["area"] += count * record["area"]
-        for macro, number in record["macros"].items():
-            totals["macros"][macro] = totals["macros"].get(macro, 0) + count * number
-        slack = record.get("slack")
-        for path in record.get("paths", []):
-            if path["slack"] < 0:
-                failing.append((record["name"], path))
-        group = groups.setdefault(record["type"], [])
-        group.append(record)
-    for module, group in sorted(groups.items()):
-        counted = [record for record in group if record["count"] > 0]
-        slacks = [record["slack"] for record in counted if record.get("slack") is not None]
-        worst = min(slacks) if slacks else None
-        if len(group) == 1:
-            record = group[0]
-            lines.append(f"| {module} | {short_params(record['params'])} | {record['count']} | "
-                         f"{record['cells']} | {record['area']:.1f} | {worst} |")
+    def time_run(self, kind, build, skeys):
+        if kind == "module":
+            self.time_module(build, skeys[0])
         else:
-            cells = [record["cells"] for record in counted]
-            areas = [record["area"] for record in counted]
-            lines.append(f"| {module} | {len(counted)} parameter sets | "
-                         f"{sum(record['count'] for record in counted)} | "
-                         f"{min(cells)} to {max(cells)} | {min(areas):.1f} to {max(areas):.1f} | {worst} |")
-    lines += ["", f"Instance-weighted total: {totals['cells']} cells, "
-              f"{totals['area'] / 1e6:.3f} mm2 of standard cells. Macros: "
-              + (", ".join(f"{number} {macro}" for macro, number in sorted(totals["macros"].items()))
-                 or "none") + ".", ""]
+            self.time_batch(build, skeys)
 
-    # Compare one forward FFT before and after the constant twiddles
-    reference = [record for record in records if record["type"] == "msl_fft_bfly"]
-    forward = [record for record in records if record["type"].startswith("msl_fft_bfly_")
-               and record["params"].get("SHIFT") == "1" and record["count"] > 0]
-    if reference and forward and "area" in reference[0]:
-        butterflies = sum(record["count"] for record in forward) // 2
-        general = sum(record["count"] for record in forward
-                      if record["type"] == "msl_fft_bfly_const") // 2
-        after_area = sum(record["count"] * record["area"] for record in forward) / 2
-        after_cells = sum(record["count"] * record["cells"] for record in forward) // 2
-        lines += ["| One forward FFT | Butterflies | 16x16 multipliers | Cells | Area (um2) |",
-                  "|---|---|---|---|---|",
-                  f"| Twiddles through ports | {butterflies} | {4 * butterflies} general | "
-                  f"{butterflies * reference[0]['cells']} | {butterflies * reference[0]['area']:.0f} |",
-                  f"| Constant twiddles | {butterflies} ({butterflies - general} trivial) | "
-                  f"{4 * general} constant | {after_cells} | {after_area:.0f} |", ""]
+    def save(self):
+        rows = []
+        for (scope, key), record in sorted(self.records.items(), key=lambda item: item[1]["name"]):
+            rows.append(dict(record, scope=scope, key=[key[0], list(key[1]), list(key[2])]))
+        with open(os.path.join(self.out_root, "modules.json"), "w") as handle:
+            json.dump(rows, handle, indent=1)
 
-    if failing:
-        lines += ["| Module | Startpoint | Endpoint | Slack (ps) |", "|---|---|---|---|"]
-        for name, path in failing:
-            lines.append(f"| {name} | {path['start']} | {path['end']} | {path['slack']} |")
-        lines.append("")
-    if errors:
-        lines += ["Modules that did not complete:", ""] + [f"- {error}" for error in errors] + [""]
-    return lines, totals, failing, errors
+    def summarize(self, build):
+        """Write the module table, the build totals and the FFT comparison of one build."""
+        counts = self.instance_counts(build)
+        groups = {}
+        missing = []
+        failing = []
+        through = []
+        totals = {"cells": 0, "area": 0.0, "macro_area": 0.0, "macros": {}}
+        for key, count in counts.items():
+            if key[0].startswith("fake"):
+                continue
+            record = self.records.get(self.scoped(build, key))
+            if record is None or record["error"] or record.get("slack") is None:
+                reason = record["error"] if record else "not run"
+                missing.append((self.name(self.scoped(build, key)), count, reason or "no timing"))
+            if record is None or "cells" not in record:
+                continue
+            totals["cells"] += count * record["cells"]
+            totals["area"] += count * record["area"]
+            totals["macro_area"] += count * record["macro_area"]
+            for child, number in self.edges[build].get(key, {}).items():
+                if child[0].startswith("fake"):
+                    totals["macros"][child[0]] = totals["macros"].get(child[0], 0) + count * number
+            groups.setdefault(key[0], []).append((key, count, record))
+            for path in record.get("paths", []):
+                if path["slack"] < 0:
+                    failing.append((record["name"], path))
+            if record.get("through") is not None:
+                through.append((record["name"], record["through"]))
+
+        lines = [f"### {build.capitalize()} build", "",
+                 "| Module | Parameter sets | Instances | Cells each | Area each (um2) | "
+                 "Cells, all instances | Worst setup slack (ps) |",
+                 "|---|---|---|---|---|---|---|"]
+        for module, group in sorted(groups.items(), key=lambda item: item[0]):
+            instances = sum(count for _, count, _ in group)
+            cells = [record["cells"] for _, _, record in group]
+            areas = [record["area"] for _, _, record in group]
+            slacks = [record["slack"] for _, _, record in group if record.get("slack") is not None]
+            worst = f"{min(slacks):.1f}" if slacks else "not timed"
+            span = (lambda values, form: form.format(values[0]) if min(values) == max(values)
+                    else f"{form.format(min(values))} to {form.format(max(values))}")
+            lines.append(f"| {module} | {len(group)} | {instances} | {span(cells, '{}')} | "
+                         f"{span(areas, '{:.1f}')} | "
+                         f"{sum(count * record['cells'] for _, count, record in group)} | {worst} |")
+        macros = ", ".join(f"{number} {macro}" for macro, number in sorted(totals["macros"].items()))
+        lines += ["", f"Instance-weighted total: {totals['cells']} standard cells, "
+                  f"{totals['area'] / 1e6:.3f} mm2 of standard-cell area, "
+                  f"{totals['macro_area'] / 1e6:.3f} mm2 of macros ({macros or 'none'}).", ""]
+        lines += self.fft_table(build, counts)
+        return lines, totals, failing, missing, through
+
+    def fft_table(self, build, counts):
+        edges = self.edges[build]
+        lines = []
+        cores = [key for key in counts if key[0] == "msl_fft_core"]
+        for core in cores:
+            bflies = {}
+            for stage, stages in edges.get(core, {}).items():
+                for bfly, number in edges.get(stage, {}).items():
+                    bflies[bfly] = bflies.get(bfly, 0) + stages * number
+            before = {"count": 0, "mul": 0, "cells": 0, "area": 0.0}
+            after = {"count": 0, "mul": 0, "cells": 0, "area": 0.0, "trivial": 0}
+            complete = True
+            for bfly, number in bflies.items():
+                port = self.records.get(self.scoped(build, (bfly[0], bfly[1], ())))
+                tied = self.records.get(self.scoped(build, bfly))
+                if not port or not tied or "cells" not in port or "cells" not in tied:
+                    complete = False
+                    continue
+                for side, record in ((before, port), (after, tied)):
+                    side["count"] += number
+                    side["mul"] += number * record["multipliers"]
+                    side["cells"] += number * record["cells"]
+                    side["area"] += number * record["area"]
+                if tied["multipliers"] == 0:
+                    after["trivial"] += number
+            if not complete:
+                lines += [f"The FFT comparison of {dict(core[1])} is missing butterflies.", ""]
+                continue
+            distinct = len(bflies)
+            lines += [f"One FFT core ({', '.join(f'{k}={v}' for k, v in core[1])}), "
+                      f"{counts[core]} in the build:", "",
+                      "| Twiddles | Butterflies | 16x16 multipliers | Cells | Area (um2) |",
+                      "|---|---|---|---|---|",
+                      f"| Through ports | {before['count']} | {before['mul']} | "
+                      f"{before['cells']} | {before['area']:.0f} |",
+                      f"| Constant, {distinct} distinct | {after['count']} "
+                      f"({after['trivial']} without a multiplier) | {after['mul']} | "
+                      f"{after['cells']} | {after['area']:.0f} |", ""]
+        return lines
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("builds", nargs="+")
     parser.add_argument("--out", default="build/synth")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--time-limit", type=int, default=1500,
+                        help="seconds for each synthesis or timing run")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep the netlists of an earlier run that are newer than the sources")
     parser.add_argument("--report-only", action="store_true",
-                        help="summarize the modules.json files of an earlier run")
+                        help="summarize the modules.json of an earlier run")
     args = parser.parse_args()
-    if args.report_only:
-        for build in args.builds:
-            records = json.load(open(os.path.join(args.out, build, "modules.json")))
-            print("\n".join(summarize(build, records)[0]))
-        return
 
     started = time.time()
     out_root = os.path.abspath(args.out)
-    lib_dir = os.path.join(out_root, "lib")
-    prepare_libs(lib_dir)
-    params_of = declared_parameters()
-    failed = False
-    summary = []
-    plans = {}
+    os.makedirs(out_root, exist_ok=True)
+    previous = {}
+    old = os.path.join(out_root, "modules.json")
+    if os.path.exists(old):
+        for row in json.load(open(old)):
+            previous[row["name"]] = row.get("synth_seconds", 0) + row.get("sta_seconds", 0)
+    flow = Flow(out_root, args.jobs, args.time_limit, args.reuse or args.report_only)
+    if args.report_only:
+        flow.load(old)
+        for record in flow.records.values():
+            flow.name_paths(record)
+            if (record["error"] or "").startswith("yosys exit") and record.get("out"):
+                record["error"] = tool_problem(1, record["out"] + ".yosys.log", args.time_limit,
+                                               "yosys")
     for build in args.builds:
-        work = os.path.join(out_root, build)
-        os.makedirs(work, exist_ok=True)
         log(f"elaborating the {build} build")
-        names, edges = discover(build, work, lib_dir, params_of, args.jobs)
-        reference = ("msl_fft_bfly", (("SHIFT", "1"),))
-        module_name(reference, names)
-        plans[build] = (work, names, edges, instance_counts(edges))
-        log(f"{len(names)} unique modules in the {build} build")
+        flow.discover(build)
+        log(f"{len(flow.instance_counts(build))} unique modules in the {build} build")
+    if not args.report_only:
+        runs = flow.plan(args.builds)
+        log(f"synthesizing {sum(len(run[2]) for run in runs)} modules in {len(runs)} runs "
+            f"with {args.jobs} jobs")
+        flow.execute(runs, previous)
 
-    # Synthesize build by build, the units first, the butterflies in batches
-    jobs = []
+    summary = []
+    failed = False
     for build in args.builds:
-        names = plans[build][1]
-        units = [[key] for key in names if key[0] in UNITS]
-        lanes = [[key] for key in names if key[0] not in UNITS + BATCH + ["msl_fft_bfly"]]
-        jobs += [(build, [key]) for key in names if key[0] == "msl_fft_bfly"]
-        batched = sorted((key for key in names if key[0] in BATCH),
-                         key=lambda key: (dict(key[1]).get("SHIFT") != "1", key))
-        batches = [batched[first:first + BATCH_SIZE]
-                   for first in range(0, len(batched), BATCH_SIZE)]
-
-        # Alternate the big units with the butterflies of the forward FFT
-        while units or batches:
-            if batches:
-                jobs.append((build, batches.pop(0)))
-            if units:
-                jobs.append((build, units.pop(0)))
-        jobs += [(build, keys) for keys in lanes]
-    records = {build: [] for build in args.builds}
-    log(f"synthesizing {sum(len(job[1]) for job in jobs)} modules in {len(jobs)} runs "
-        f"with {args.jobs} jobs")
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {}
-        for number, (build, keys) in enumerate(jobs):
-            work, names = plans[build][0], plans[build][1]
-            if len(keys) == 1 and keys[0][0] not in BATCH:
-                future = pool.submit(lambda *job: [synthesize(*job)], build, keys[0],
-                                     names[keys[0]], work, lib_dir)
-            else:
-                future = pool.submit(synthesize_batch, build, keys, names, work, lib_dir,
-                                     f"msl_fft_bfly_batch_{number}")
-            futures[future] = (build, keys)
-        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
-            build, keys = futures[future]
-            work, names, edges, counts = plans[build]
-            for key, record in zip(keys, future.result()):
-                record["count"] = counts.get(key, 0)
-                record["children"] = {names[child]: number for child, number
-                                      in edges.get(key, {}).items() if child in names}
-                record["macros"] = {child[0]: number for child, number
-                                    in edges.get(key, {}).items() if child[0].startswith("fake")}
-                records[build].append(record)
-            with open(os.path.join(work, "modules.json"), "w") as handle:
-                json.dump(records[build], handle, indent=1)
-            first = future.result()[0]
-            state = first["error"] or f"slack {first.get('slack')} ps"
-            log(f"{done}/{len(jobs)} {build} {first['name']}"
-                f"{f' and {len(keys) - 1} more' if len(keys) > 1 else ''}: "
-                f"{first.get('cells')} cells, {state}")
-
-    for build in args.builds:
-        with open(os.path.join(plans[build][0], "modules.json"), "w") as handle:
-            json.dump(records[build], handle, indent=1)
-        lines, totals, failing, errors = summarize(build, records[build])
+        lines, totals, failing, missing, through = flow.summarize(build)
         summary += lines
-        failed |= bool(failing or errors)
+        if failing:
+            worst = {}
+            for name, path in failing:
+                if name not in worst or path["slack"] < worst[name]["slack"]:
+                    worst[name] = path
+            summary += ["| Module | Startpoint | Endpoint | Slack (ps) |", "|---|---|---|---|"]
+            summary += [f"| {name} | {path['start']} | {path['end']} | {path['slack']} |"
+                        for name, path in sorted(worst.items())] + [""]
+        if missing:
+            summary += ["Modules without a result:", ""]
+            summary += [f"- {name} ({count} instances): {reason}" for name, count, reason in missing]
+            summary.append("")
+        if through:
+            summary += ["Modules with a path from an input straight to an output:", ""]
+            summary += [f"- {name}: {delay} ps" for name, delay in through] + [""]
+        failed |= bool(failing or missing)
         log(f"{build} build: {totals['cells']} cells, {len(failing)} failing paths, "
-            f"{len(errors)} modules incomplete")
-    summary.append(f"Wall time of the run: {round(time.time() - started)} s with {args.jobs} jobs.")
+            f"{len(missing)} modules without a result")
+    if args.report_only:
+        with open(os.path.join(out_root, "summary.md"), "w") as handle:
+            handle.write("\n".join(summary) + "\n")
+        return
+    wall = round(time.time() - started)
+    usages = [usage for record in flow.records.values()
+              for usage in (record.get("synth_usage"), record.get("sta_usage")) if usage]
+    usages += [usage for path in glob.glob(os.path.join(out_root, "*", "list_*.list.out"))
+               for usage in [read_time(path)] if usage]
+    processor = round(sum(usage[2] for usage in usages))
+    peak = max((usage[1] for usage in usages), default=0)
+    summary.append(f"Wall time of the run: {wall} s with {args.jobs} jobs, {processor} processor "
+                   f"seconds in the tools, largest tool run {peak / 1e6:.2f} GB.")
     with open(os.path.join(out_root, "summary.md"), "w") as handle:
         handle.write("\n".join(summary) + "\n")
-    log(f"finished in {round(time.time() - started)} s, see {os.path.join(out_root, 'summary.md')}")
+    log(f"finished in {wall} s, see {os.path.join(out_root, 'summary.md')}")
     sys.exit(1 if failed else 0)
 
 

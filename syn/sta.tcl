@@ -24,6 +24,66 @@ report_worst_slack -max -digits 1 > $report.slack
 report_tns -digits 1 >> $report.slack
 report_check_types -max_slew -max_capacitance -violators > $report.drv
 
+# Report the worst slack of every port bus, which tells the parent what this
+# module needs at each input and when each output settles
+proc port_buses {ports} {
+  set buses [dict create]
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {$name eq "clk" || [string match "*rst_n*" $name]} continue
+    regsub {\[[0-9]+\]$} $name "" bus
+    dict lappend buses $bus $port
+  }
+  return $buses
+}
+
+proc bus_slacks {buses} {
+  set slacks [dict create]
+  dict for {bus ports} $buses {
+    set worst "none"
+    foreach port $ports {
+      # Skip a port whose net reaches no cell, which the timer reports with a
+      # required time of zero
+      regsub -all {([][])} [get_full_name $port] {\\\1} pattern
+      set net [get_nets -quiet $pattern]
+      if {$net eq "" || [llength [get_pins -quiet -of_objects $net]] == 0} continue
+      set slack [get_property $port slack_max]
+      if {$slack ne "INF" && $slack < 1e29 && ($worst eq "none" || $slack < $worst)} {
+        set worst $slack
+      }
+    }
+    dict set slacks $bus $worst
+  }
+  return $slacks
+}
+
+set inputs [port_buses [all_inputs]]
+set outputs [port_buses [all_outputs]]
+set input_slacks [bus_slacks $inputs]
+set output_slacks [bus_slacks $outputs]
+
+# Find paths straight from an input to an output by delaying every input far
+# beyond the period, which only such paths feel
+set far_ps 100000
+set data_inputs [concat {*}[dict values $inputs]]
+set through "none"
+if {[llength $data_inputs] > 0} {
+  set_input_delay -clock clk -max [expr {80 + $far_ps}] $data_inputs
+  dict for {bus slack} [bus_slacks $outputs] {
+    if {$slack ne "none" && $slack < -$far_ps / 2} {
+      set near [expr {$slack + $far_ps}]
+      if {$through eq "none" || $near < $through} { set through $near }
+    }
+  }
+  set_input_delay -clock clk -max 80 $data_inputs
+}
+
+set handle [open $report.ports w]
+dict for {bus slack} $input_slacks { puts $handle "input $bus $slack" }
+dict for {bus slack} $output_slacks { puts $handle "output $bus $slack" }
+puts $handle "through all $through"
+close $handle
+
 # Report the worst path into each lane of a batch
 if {[info exists ::env(MSL_INSTANCES)]} {
   set handle [open $report.instances w]

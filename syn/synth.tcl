@@ -7,6 +7,7 @@ set std_libs [lsort [glob $lib_dir/asap7sc7p5t_*.lib]]
 set seq_lib [glob $lib_dir/asap7sc7p5t_SEQ_*.lib]
 set macro_libs [lsort [glob $lib_dir/fake*.lib]]
 set period_ps $::env(MSL_PERIOD_PS)
+set mode $::env(MSL_MODE)
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Read the module with its lanes and the macros as black boxes
@@ -20,23 +21,34 @@ foreach box $::env(MSL_BOXES) {
     lappend boxes t:$box
   }
 }
-if {$::env(MSL_MODE) eq "batch"} {
-  lappend slang_args $::env(MSL_WRAPPER) --keep-hierarchy
-}
+foreach extra $::env(MSL_EXTRA) { lappend slang_args $extra }
+if {$mode eq "batch"} { lappend slang_args --keep-hierarchy }
 yosys read_slang {*}$slang_args
 yosys hierarchy -top $top
 
-# List the lane instances with their parameters
+# List the lane instances with their parameters and tied inputs
 yosys select -set lanes {*}$boxes t:fake*
 yosys tee -q -o $out.children dump @lanes
-if {$::env(MSL_MODE) eq "list"} { exit 0 }
+if {$mode eq "list"} {
+  yosys tee -q -o $out.ports dump $top/x:*
+  exit 0
+}
 yosys select -clear
 yosys tee -q -o $out.rtl.stat stat -json
 
-# Map to cells, the multipliers as Booth arrays, each lane of a batch on its own
-if {$::env(MSL_MODE) eq "batch"} {
-  foreach lane $::env(MSL_BATCH) { yosys setattr -mod -set keep_hierarchy 1 $lane\$* }
+# Propagate tied inputs through each wrapper and count what is left to multiply
+if {$mode eq "batch"} {
+  foreach wrapper $::env(MSL_BATCH) { yosys setattr -mod -set keep_hierarchy 1 $wrapper\$* }
+  yosys proc
   yosys flatten
+  yosys opt -full
+  yosys wreduce
+  yosys opt_clean
+  yosys tee -q -o $out.const.stat stat -json
+}
+
+# Map to cells, the multipliers as Booth arrays
+if {$mode eq "batch"} {
   yosys synth -top $top -booth -noabc
 } else {
   yosys synth -top $top -flatten -booth -noabc
@@ -45,8 +57,12 @@ yosys opt_clean
 set dont_use_args {}
 foreach cell $dont_use { lappend dont_use_args -dont_use $cell }
 yosys dfflibmap -liberty $seq_lib {*}$dont_use_args
+
+# Name each flop after the register it holds, so that timing paths are readable
+yosys rename -wire -suffix _reg t:*DFF*
 set abc_libs {}
 foreach lib $std_libs { lappend abc_libs -liberty $lib }
+
 # Give abc a driver and a load so that it buffers high fanout and sizes the cells
 set constr [open $out.abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"

@@ -238,10 +238,24 @@ module msl_frame (
   wire [P-1:0] hit_first;
   reg [W_LANE-1:0] hit_lane;
 
-  assign hit_norm  = found_xx & found_yy;
-  assign hit_swap  = found_xy & found_yx & ~hit_norm;
-  assign hit_any   = hit_norm | hit_swap;
-  assign hit_first = hit_any & ~(hit_any -{{(P - 1) {1'b0}}, 1'b1});
+  assign hit_norm = found_xx & found_yy;
+  assign hit_swap = found_xy & found_yx & ~hit_norm;
+  assign hit_any  = hit_norm | hit_swap;
+
+  // Mark the lanes above a hit with a prefix OR, which is log-depth where a
+  // subtraction across all lanes is a carry chain
+  wire [P-1:0] hit_below[0:W_LANE];
+  genvar level;
+
+  assign hit_below[0] = {hit_any[P-2:0], 1'b0};
+
+  generate
+    for (level = 0; level < W_LANE; level = level + 1) begin : g_prefix
+      assign hit_below[level+1] = hit_below[level] | (hit_below[level] << (1 << level));
+    end
+  endgenerate
+
+  assign hit_first = hit_any & ~hit_below[W_LANE];
 
   integer bit_index;
   integer first_lane;
