@@ -159,9 +159,11 @@ input in cycle t - 1. The transform input for the block of cycle t is
    x[n]     = prev[n]      n = 0 .. S-1
    x[S + n] = cur[n]       n = 0 .. S-1
 
-for each polarization separately. The previous block is taken whether or not
-either tag has TAG_VALID set, and also when ``rst_n`` was low in cycle t - 1,
-because the sample history is not reset.
+for each polarization separately. A block whose tag does not have TAG_VALID
+set enters as zeros, both as ``cur`` and later as ``prev``. The sample history
+is not reset, but after reset and after every gap in the stream the first valid
+block has a known history, so the output of the unit never depends on samples
+that no unit specifies.
 
 Forward FFT
 -----------
@@ -379,9 +381,9 @@ through with only the rounding of the transforms. The sample pipeline is not
 reset. ``cdc_x``, ``cdc_y`` and ``cdc_ted`` are unspecified for the first
 L_CDC cycles (L_TED for ``cdc_ted``) after ``rst_n`` rises, and ``cdc_tag`` and
 ``cdc_ted_valid`` are zero there. From then on every output follows the rules
-above. Note that the first block after reset uses as its history the samples
-that were on the input in the last cycle of reset. A coefficient write in a
-cycle with ``rst_n`` low is lost.
+above. The tags are zero while ``rst_n`` is low, so the first block after
+reset has a zero history. A coefficient write in a cycle with ``rst_n`` low is
+lost.
 
 Computing a bank
 ----------------

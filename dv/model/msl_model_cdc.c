@@ -272,13 +272,16 @@ void msl_cdc_step(msl_cdc_model_t *m, const msl_cdc_in_t *in, msl_cdc_out_t *out
     m->bank[m->write_q2.bank][m->write_q2.addr][1] = (int)(int16_t)(data >> 16);
   }
 
-  /* Transform this block with its history */
+  /* Transform this block with its history, an invalid block taken as zeros */
   for (pol = 0; pol < 2; pol++) {
     const int *cur = pol ? in->tim_y : in->tim_x;
     memcpy(x, m->prev[pol], 2 * s * sizeof(int));
-    memcpy(x + 2 * s, cur, 2 * s * sizeof(int));
+    if ((in->tim_tag >> MSL_TAG_VALID) & 1)
+      memcpy(x + 2 * s, cur, 2 * s * sizeof(int));
+    else
+      memset(x + 2 * s, 0, 2 * s * sizeof(int));
     msl_cdc_fft_forward(m, x, slot->spec[pol]);
-    memcpy(m->prev[pol], cur, 2 * s * sizeof(int));
+    memcpy(m->prev[pol], x + 2 * s, 2 * s * sizeof(int));
   }
   if (in->rst_n) {
     if ((in->tim_tag >> MSL_TAG_PRE) & 1) m->sel = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_CD_BANK_LSB, 1);

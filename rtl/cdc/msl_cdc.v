@@ -82,10 +82,10 @@ module msl_cdc (
   genvar lane;
   genvar bin;
 
-  // Register the block and keep the previous one
+  // Register the block, zero when invalid, and keep the previous one
   always @(posedge clk) begin
-    cur_x_s1  <= tim_x;
-    cur_y_s1  <= tim_y;
+    cur_x_s1  <= tim_x & {W_SMP_BUS{tim_tag[TAG_VALID]}};
+    cur_y_s1  <= tim_y & {W_SMP_BUS{tim_tag[TAG_VALID]}};
     hist_x_s1 <= cur_x_s1;
     hist_y_s1 <= cur_y_s1;
   end

@@ -198,7 +198,7 @@ module tb_cdc;
     check_pass_through();
     check_bank();
 
-    sent_x.push_back(tim_x);
+    sent_x.push_back(tim_tag[TAG_VALID] ? tim_x : '0);
     if (sent_x.size() > L_CDC) void'(sent_x.pop_front());
     if (rst_n) since_reset++;
     else since_reset = 0;
