@@ -8,8 +8,18 @@
 #include "msl_model.h"
 #include "msl_model_dpi.h"
 #include "msl_regs.h"
+#include "msl_channel.h"
 
 #define TB_SF_RING 8
+
+/* One accepted beat kept until its superframe is paired */
+typedef struct {
+  long long cycle;
+  long long rx_sf;
+  int held;
+  uint32_t tdata[MSL_TDATA_WORDS_MAX];
+  uint32_t tuser[MSL_TUSER_WORDS_MAX];
+} tb_beat_t;
 
 typedef struct {
   int p;
@@ -19,20 +29,35 @@ typedef struct {
   /* Transmitted labels per superframe position, ring of superframes */
   int tx_label[TB_SF_RING][MSL_SF_LEN][2];
   int tx_payload[TB_SF_RING][MSL_SF_LEN];
-  long long tx_start_cycle[TB_SF_RING];
+  long long tx_cycle[TB_SF_RING][MSL_SF_LEN];
+  int tx_lane[TB_SF_RING][MSL_SF_LEN];
   long long tx_sf;
   int tx_last_pos;
 
+  /* Ingest delay in samples, the programmed skew plus the fixed sample */
+  int delay_samples;
+
   /* Receive side */
   long long rx_sf;
+  int rx_last_bidx;
   long long sf_offset;
   int matched;
+  tb_beat_t *waiting;
+  int waiting_count;
   long long bits;
   long long errors;
   long long payload_symbols;
+  long long unmatched_blocks;
+
+  /* Latency of beats that were not held, from the ADC block that holds the last symbol after
+     the ingest delay and from the ADC block of the first symbol */
   long long latency_min;
   long long latency_max;
-  int latency_count;
+  long long first_min;
+  long long first_max;
+  long long latency_count;
+  long long held_count;
+  long long held_min;
 } tb_ber_t;
 
 #ifdef __cplusplus
@@ -102,13 +127,22 @@ void *tb_ber_new(int p) {
     free(ber);
     return NULL;
   }
+  ber->waiting = (tb_beat_t *)calloc((size_t)(2 * geom.blocks_per_sf), sizeof(tb_beat_t));
+  if (!ber->waiting) {
+    free(ber);
+    return NULL;
+  }
   ber->p = p;
   ber->llr_slots = geom.llr_slots;
   ber->blocks_per_sf = geom.blocks_per_sf;
   ber->tx_sf = -1;
   ber->tx_last_pos = MSL_SF_LEN;
+  ber->delay_samples = 1;
   ber->rx_sf = -1;
+  ber->rx_last_bidx = -1;
   ber->latency_min = -1;
+  ber->first_min = -1;
+  ber->held_min = -1;
   return ber;
 }
 
@@ -117,35 +151,62 @@ void tb_ber_tx(void *handle, long long cycle, const svOpenArrayHandle bits_x,
                const svOpenArrayHandle bits_y, const svOpenArrayHandle info) {
   tb_ber_t *ber = (tb_ber_t *)handle;
   int bx[MSL_P_MAX], by[MSL_P_MAX], inf[MSL_P_MAX];
-  int k;
+  int k, i;
   msl_dpi_get_ints(bits_x, bx, ber->p);
   msl_dpi_get_ints(bits_y, by, ber->p);
   msl_dpi_get_ints(info, inf, ber->p);
   for (k = 0; k < ber->p; k++) {
-    int pos = (inf[k] >> 3) & (MSL_SF_LEN - 1);
+    int pos = (inf[k] >> MSL_INFO_SFPOS_LSB) & (MSL_SF_LEN - 1);
     int slot;
+
+    /* Open the next superframe with every position unsent */
     if (pos < ber->tx_last_pos) {
       ber->tx_sf++;
       slot = (int)(ber->tx_sf % TB_SF_RING);
       memset(ber->tx_payload[slot], 0, sizeof(ber->tx_payload[slot]));
-      ber->tx_start_cycle[slot] = pos == 0 ? cycle : -1;
+      for (i = 0; i < MSL_SF_LEN; i++) ber->tx_cycle[slot][i] = -1;
     }
     ber->tx_last_pos = pos;
+
     slot = (int)(ber->tx_sf % TB_SF_RING);
     ber->tx_label[slot][pos][0] = bx[k];
     ber->tx_label[slot][pos][1] = by[k];
-    ber->tx_payload[slot][pos] = inf[k] & 1;
+    ber->tx_payload[slot][pos] = (inf[k] >> MSL_INFO_PAYLOAD) & 1;
+    ber->tx_cycle[slot][pos] = cycle;
+    ber->tx_lane[slot][pos] = k;
   }
 }
+
+/* Common ingest delay of the lanes in samples, which moves a late lane into the next block */
+void tb_ber_delay(void *handle, int samples) { ((tb_ber_t *)handle)->delay_samples = samples; }
 
 static int beat_llr(const uint32_t *tdata, int slot_index, int slots, int bit) {
   int pos = (slot_index * slots + bit) * MSL_W_LLR;
   return (int)((tdata[pos / 32] >> (pos % 32)) & 0xf);
 }
 
-/* Errors of one received superframe block against a transmitted superframe */
-static long long block_errors(const tb_ber_t *ber, long long tx_sf, int bidx, int bits,
-                              const uint32_t *tdata, const uint32_t *tuser, long long *symbols) {
+static int beat_field(const tb_ber_t *ber, const uint32_t *tuser, int offset, int width) {
+  return (int)msl_cfg_field(tuser, 2 * ber->p + offset, width);
+}
+
+static int payload_marks(const tb_ber_t *ber, const uint32_t *tuser) {
+  int m, count = 0;
+  for (m = 0; m < 2 * ber->p; m++) count += (tuser[m / 32] >> (m % 32)) & 1;
+  return count;
+}
+
+/* Whether a transmitted superframe is still held in the ring */
+static int tx_held(const tb_ber_t *ber, long long tx_sf) {
+  return tx_sf >= 0 && tx_sf <= ber->tx_sf && tx_sf > ber->tx_sf - TB_SF_RING;
+}
+
+/* Errors of one received block against a transmitted superframe. A symbol marked as payload
+   that was not sent as payload, or the reverse, costs every bit of the format. */
+static long long block_errors(const tb_ber_t *ber, long long tx_sf, const uint32_t *tdata,
+                              const uint32_t *tuser, long long *symbols) {
+  static const int bits_of[4] = {2, 4, 5, 6};
+  int bits = bits_of[beat_field(ber, tuser, 0, 2)];
+  int bidx = beat_field(ber, tuser, 2, MSL_W_BIDX);
   int slot = (int)(tx_sf % TB_SF_RING);
   long long errors = 0;
   int m;
@@ -153,10 +214,15 @@ static long long block_errors(const tb_ber_t *ber, long long tx_sf, int bidx, in
   for (m = 0; m < 2 * ber->p; m++) {
     int lane = m / 2, pol = m % 2;
     int pos = bidx * ber->p + lane;
+    int marked = (tuser[m / 32] >> (m % 32)) & 1;
     int i;
-    if (!((tuser[m / 32] >> (m % 32)) & 1)) continue;
+    if (ber->tx_cycle[slot][pos] < 0 || marked != ber->tx_payload[slot][pos]) {
+      errors += bits;
+      if (marked) (*symbols)++;
+      continue;
+    }
+    if (!marked) continue;
     (*symbols)++;
-    if (!ber->tx_payload[slot][pos]) errors += bits;
     for (i = 0; i < bits; i++) {
       int hard = (beat_llr(tdata, m, ber->llr_slots, i) >> 3) & 1;
       if (hard != ((ber->tx_label[slot][pos][pol] >> i) & 1)) errors++;
@@ -165,60 +231,112 @@ static long long block_errors(const tb_ber_t *ber, long long tx_sf, int bidx, in
   return errors;
 }
 
-/* Count bit errors of one accepted beat. Returns the errors of this beat, or -1 before the
-   first superframe start. */
-long long tb_ber_rx(void *handle, long long cycle, const svOpenArrayHandle tdata_words,
-                    const svOpenArrayHandle tuser_words) {
+/* Score one beat of a paired superframe and take its latency */
+static void check_beat(tb_ber_t *ber, const tb_beat_t *beat) {
   static const int bits_of[4] = {2, 4, 5, 6};
-  tb_ber_t *ber = (tb_ber_t *)handle;
-  uint32_t tdata[MSL_TDATA_WORDS_MAX];
-  uint32_t tuser[MSL_TUSER_WORDS_MAX];
-  int fmt_lsb = 2 * ber->p;
-  int fmt, bidx, sfs, bits;
-  long long errors, symbols = 0;
+  long long tx_sf = beat->rx_sf + ber->sf_offset;
+  int bidx = beat_field(ber, beat->tuser, 2, MSL_W_BIDX);
+  int slot = (int)(tx_sf % TB_SF_RING);
+  long long symbols, first, last, latency;
+  int last_pos;
 
-  msl_dpi_get_ints(tdata_words, (int *)tdata, MSL_TDATA_WORDS_MAX);
-  msl_dpi_get_ints(tuser_words, (int *)tuser, MSL_TUSER_WORDS_MAX);
-  fmt = (int)msl_cfg_field(tuser, fmt_lsb, 2);
-  bidx = (int)msl_cfg_field(tuser, fmt_lsb + 2, MSL_W_BIDX);
-  sfs = (int)msl_cfg_field(tuser, fmt_lsb + 2 + MSL_W_BIDX, 1);
-  bits = bits_of[fmt];
-
-  if (sfs) ber->rx_sf++;
-  if (ber->rx_sf < 0) return -1;
-
-  /* Pair the first received superframe with the transmitted one that fits it best */
-  if (!ber->matched) {
-    long long best = -1, best_errors = 0, candidate;
-    for (candidate = ber->tx_sf; candidate >= 0 && candidate > ber->tx_sf - TB_SF_RING + 1;
-         candidate--) {
-      long long e = block_errors(ber, candidate, bidx, bits, tdata, tuser, &symbols);
-      if (best < 0 || e < best_errors) {
-        best = candidate;
-        best_errors = e;
-      }
-    }
-    if (best < 0) return -1;
-    ber->sf_offset = best - ber->rx_sf;
-    ber->matched = 1;
+  if (!tx_held(ber, tx_sf) || bidx >= ber->blocks_per_sf) {
+    ber->unmatched_blocks++;
+    return;
   }
-
-  errors = block_errors(ber, ber->rx_sf + ber->sf_offset, bidx, bits, tdata, tuser, &symbols);
-  ber->errors += errors;
-  ber->bits += symbols * bits;
+  ber->errors += block_errors(ber, tx_sf, beat->tdata, beat->tuser, &symbols);
+  ber->bits += symbols * bits_of[beat_field(ber, beat->tuser, 0, 2)];
   ber->payload_symbols += symbols;
 
-  /* Latency from the cycle the superframe start left the channel */
-  if (sfs) {
-    long long start = ber->tx_start_cycle[(ber->rx_sf + ber->sf_offset) % TB_SF_RING];
-    if (start >= 0) {
-      long long latency = cycle - start;
-      if (ber->latency_min < 0 || latency < ber->latency_min) ber->latency_min = latency;
-      if (latency > ber->latency_max) ber->latency_max = latency;
-      ber->latency_count++;
+  /* Find the ADC blocks of the first symbol and of the delayed last symbol */
+  last_pos = bidx * ber->p + ber->p - 1;
+  first = ber->tx_cycle[slot][bidx * ber->p];
+  last = ber->tx_cycle[slot][last_pos];
+  if (first < 0 || last < 0) {
+    ber->unmatched_blocks++;
+    return;
+  }
+  last += (2 * ber->tx_lane[slot][last_pos] + ber->delay_samples) / (2 * ber->p);
+
+  /* Take the latency of a beat that was not held */
+  latency = beat->cycle - last;
+  if (beat->held) {
+    if (ber->held_min < 0 || latency < ber->held_min) ber->held_min = latency;
+    ber->held_count++;
+    return;
+  }
+  if (ber->latency_count == 0 || latency < ber->latency_min) ber->latency_min = latency;
+  if (ber->latency_count == 0 || latency > ber->latency_max) ber->latency_max = latency;
+  latency = beat->cycle - first;
+  if (ber->latency_count == 0 || latency < ber->first_min) ber->first_min = latency;
+  if (ber->latency_count == 0 || latency > ber->first_max) ber->first_max = latency;
+  ber->latency_count++;
+}
+
+/* Take one accepted beat, held when it met TREADY low before. Returns the number of beats
+   scored by this call. */
+int tb_ber_beat(void *handle, long long cycle, int held, const svOpenArrayHandle tdata_words,
+                const svOpenArrayHandle tuser_words) {
+  tb_ber_t *ber = (tb_ber_t *)handle;
+  tb_beat_t beat;
+  long long best = -1, best_errors = 0, candidate, symbols;
+  int k, scored, bidx;
+
+  beat.cycle = cycle;
+  beat.held = held;
+  msl_dpi_get_ints(tdata_words, (int *)beat.tdata, MSL_TDATA_WORDS_MAX);
+  msl_dpi_get_ints(tuser_words, (int *)beat.tuser, MSL_TUSER_WORDS_MAX);
+  /* Count a superframe at its start or, when the start was dropped, at the block index wrap */
+  bidx = beat_field(ber, beat.tuser, 2, MSL_W_BIDX);
+  if (beat_field(ber, beat.tuser, 2 + MSL_W_BIDX, 1) ||
+      (ber->rx_sf >= 0 && bidx <= ber->rx_last_bidx))
+    ber->rx_sf++;
+  ber->rx_last_bidx = bidx;
+  beat.rx_sf = ber->rx_sf;
+  if (ber->matched) {
+    check_beat(ber, &beat);
+    return 1;
+  }
+
+  /* Keep beats until a superframe start has been seen and a beat carries payload. Every
+     sent superframe gives the sync word and pilots the same labels, so a beat without payload
+     fits all of them. */
+  if (ber->rx_sf < 0 || payload_marks(ber, beat.tuser) == 0) {
+    if (ber->waiting_count == 2 * ber->blocks_per_sf) {
+      ber->unmatched_blocks++;
+      return 0;
+    }
+    ber->waiting[ber->waiting_count++] = beat;
+    return 0;
+  }
+
+  /* Pair the received superframe with the sent one that fits this beat best */
+  for (candidate = ber->tx_sf; tx_held(ber, candidate); candidate--) {
+    long long e = block_errors(ber, candidate, beat.tdata, beat.tuser, &symbols);
+    if (best < 0 || e < best_errors) {
+      best = candidate;
+      best_errors = e;
     }
   }
-  return errors;
+  if (best < 0) {
+    ber->unmatched_blocks++;
+    return 0;
+  }
+  ber->sf_offset = best - ber->rx_sf;
+  ber->matched = 1;
+
+  /* Score the beats that waited, then this one */
+  scored = ber->waiting_count + 1;
+  for (k = 0; k < ber->waiting_count; k++) check_beat(ber, &ber->waiting[k]);
+  ber->waiting_count = 0;
+  check_beat(ber, &beat);
+  return scored;
+}
+
+/* Take one beat that was never held */
+long long tb_ber_rx(void *handle, long long cycle, const svOpenArrayHandle tdata_words,
+                    const svOpenArrayHandle tuser_words) {
+  return tb_ber_beat(handle, cycle, 0, tdata_words, tuser_words);
 }
 
 /* Pair the next received superframe afresh, after a relock */
@@ -226,16 +344,36 @@ void tb_ber_restart(void *handle) {
   tb_ber_t *ber = (tb_ber_t *)handle;
   ber->matched = 0;
   ber->rx_sf = -1;
+  ber->rx_last_bidx = -1;
+  ber->waiting_count = 0;
 }
 
+/* Bits, errors and the latency of the blocks that were not held */
 void tb_ber_report(void *handle, long long *bits, long long *errors, int *latency_min,
                    int *latency_max, int *latency_count) {
-  tb_ber_t *ber = (tb_ber_t *)handle;
+  const tb_ber_t *ber = (const tb_ber_t *)handle;
   *bits = ber->bits;
   *errors = ber->errors;
   *latency_min = (int)ber->latency_min;
   *latency_max = (int)ber->latency_max;
-  *latency_count = ber->latency_count;
+  *latency_count = (int)ber->latency_count;
+}
+
+/* One result by name, -1 for an unknown name */
+long long tb_ber_value(void *handle, const char *name) {
+  const tb_ber_t *ber = (const tb_ber_t *)handle;
+  if (!strcmp(name, "bits")) return ber->bits;
+  if (!strcmp(name, "errors")) return ber->errors;
+  if (!strcmp(name, "unmatched")) return ber->unmatched_blocks;
+  if (!strcmp(name, "latency_min")) return ber->latency_min;
+  if (!strcmp(name, "latency_max")) return ber->latency_max;
+  if (!strcmp(name, "first_min")) return ber->first_min;
+  if (!strcmp(name, "first_max")) return ber->first_max;
+  if (!strcmp(name, "latency_count")) return ber->latency_count;
+  if (!strcmp(name, "held_count")) return ber->held_count;
+  if (!strcmp(name, "held_min")) return ber->held_min;
+  fprintf(stderr, "tb_ber_value: unknown result %s\n", name);
+  return -1;
 }
 
 #ifdef __cplusplus

@@ -12,12 +12,16 @@ module tb_top;
   import "DPI-C" function void tb_ber_tx(input chandle h, input longint cycle,
                                          input int bits_x[], input int bits_y[],
                                          input int info[]);
+  import "DPI-C" function int tb_ber_beat(input chandle h, input longint cycle, input int held,
+                                          input int tdata[], input int tuser[]);
   import "DPI-C" function longint tb_ber_rx(input chandle h, input longint cycle,
                                             input int tdata[], input int tuser[]);
+  import "DPI-C" function void tb_ber_delay(input chandle h, input int samples);
   import "DPI-C" function void tb_ber_restart(input chandle h);
   import "DPI-C" function void tb_ber_report(input chandle h, output longint bits,
                                              output longint errors, output int latency_min,
                                              output int latency_max, output int latency_count);
+  import "DPI-C" function longint tb_ber_value(input chandle h, input string name);
 
   localparam int TDATA_WORDS = W_TDATA / 32;
   localparam int TUSER_WORDS = (W_TUSER + 31) / 32;
@@ -114,6 +118,7 @@ module tb_top;
   longint cycle = 0;
   bit     compare_on = 1'b0;
   bit     probe_on = 1'b0;
+  bit     history_unknown = 1'b0;
   bit     channel_on = 1'b0;
   bit     done = 1'b0;
 
@@ -374,6 +379,10 @@ module tb_top;
           int'(pwdata), int'(pstrb), int'(pprot), exp_freq_corr, exp_tvalid, exp_tdata,
           exp_tuser, exp_tlast, exp_prdata, exp_pready, exp_pslverr, exp_irq);
 
+    // Unit boundaries carry unspecified history for a while after a core reset, so a core
+    // reset stops their comparison until the next APPLY_NOW
+    if (!rst_n) history_unknown = 1'b1;
+
     // Top-level outputs against the model
     tdata_words_of(m_axis_tdata, tdata_words);
     tuser_words_of(m_axis_tuser, tuser_words);
@@ -400,7 +409,8 @@ module tb_top;
           $display("[%0d] APB mismatch: pready %0d/%0d pslverr %0d/%0d prdata %h/%h (model/RTL)",
                    cycle, exp_pready, pready, exp_pslverr, pslverr, exp_prdata, prdata);
       end
-      if (use_probes && probe_on) for (int f = 0; f < FIELDS; f++) probe_compare(f);
+      if (use_probes && probe_on && !history_unknown)
+        for (int f = 0; f < FIELDS; f++) probe_compare(f);
     end
 
     // Stream rules: a held beat stays unchanged, the gap flag follows a drop
@@ -416,12 +426,14 @@ module tb_top;
       drops_seen++;
       expect_gap = 1;
     end
+    // A stream that stopped, at a loss of lock or a reset, may restart at any block index
+    if (compare_on && !m_axis_tvalid) last_bidx = -1;
+
     // Flops start random, so the stream is judged only once the reset has been applied
     accepted = compare_on && m_axis_tvalid && m_axis_tready;
     if (accepted) begin
       int bidx;
       bit gap;
-      longint errors;
       beats++;
       if (first_beat_cycle < 0) first_beat_cycle = cycle;
       bidx = int'(m_axis_tuser[TUSER_BIDX_LSB+:W_BIDX]);
@@ -438,8 +450,8 @@ module tb_top;
       end
       if (gap) expect_gap = 0;
       last_bidx = bidx;
-      errors = tb_ber_rx(ber, cycle, tdata_words, tuser_words);
-      if (errors >= 0) beats_checked++;
+      beats_checked += tb_ber_beat(ber, cycle, int'(prev_tvalid && !prev_tready), tdata_words,
+                                   tuser_words);
     end
     prev_tvalid <= m_axis_tvalid;
     prev_tready <= m_axis_tready;
@@ -455,7 +467,6 @@ module tb_top;
                  int'(m_axis_tuser[TUSER_BIDX_LSB+:W_BIDX]) == BLOCKS_PER_SF - 2) begin
       m_axis_tready <= 1'b0;
       stall_at_last = 1'b0;
-      stall_left = 1;
     end else begin
       m_axis_tready <= 1'b1;
     end
@@ -487,6 +498,7 @@ module tb_top;
   `include "tb_top_apb.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_regs.svh"
+  `include "tb_top_formats.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e";
@@ -516,6 +528,7 @@ module tb_top;
       "backpressure": run_backpressure();
       "regs": run_regs();
       "monitor": run_monitor();
+      "formats": run_formats();
       default: finish(1'b0, {"unknown test ", test_name});
     endcase
   end

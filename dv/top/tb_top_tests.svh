@@ -2,11 +2,15 @@
 
 localparam int LOCKED_STEP = 9;
 
-// ADC-to-LLR latency of the interface specification. It is counted from the ADC block that
-// holds the last symbol of an aligned block, so a superframe that starts inside an ADC block
-// leaves one cycle later when measured from its first symbol.
+// ADC-to-LLR latency L of the interface specification, counted from the ADC block that holds
+// the last symbol of an output block
 localparam int SPEC_LATENCY = P == 128 ? 134 : (P == 64 ? 129 : 125);
 int spec_latency = SPEC_LATENCY;
+
+// Common skew of every lane in samples. The ingest delays each lane by its skew plus one fixed
+// sample, so the last symbol of a block is counted in the ADC block that holds it after that
+// delay.
+localparam int ING_SKEW = 5;
 
 longint missing_blocks = 0;
 longint bubbles = 0;
@@ -52,7 +56,8 @@ task automatic program_receiver(input int format);
 
   // Five samples of common skew keep the ingest delay even, so the symbol centres land on
   // even lanes where the Godard detector has its stable zero
-  for (int k = 0; k < 4; k++) apb_write(tb_reg("CFG_SKEW0") + 4 * k, 5 * 64);
+  for (int k = 0; k < 4; k++) apb_write(tb_reg("CFG_SKEW0") + 4 * k, ING_SKEW * 64);
+  tb_ber_delay(ber, ING_SKEW + 1);
   apb_write(tb_reg("CFG_TIM"), 2 | (0 << 8));
   apb_write(tb_reg("CFG_EQ"), 7 | (9 << 8) | (8 << 16));
   apb_write(tb_reg("CFG_FRQ"), 6 | (4 << 8) | (8 << 16));
@@ -78,6 +83,7 @@ task automatic program_receiver(input int format);
   // equalizer history), so unit boundaries are compared once that history has left every unit.
   // Nothing adapts before START, so the chain and the RTL agree from here on.
   probe_on = 1'b1;
+  history_unknown = 1'b0;
   apb_write(tb_reg("CMD"), tb_reg("CMD_START"));
   $display("[%0d] sequencer started", cycle);
 endtask
@@ -119,28 +125,47 @@ end
 // Run superframes of checked beats and judge everything seen so far
 task automatic check_traffic(input int count, output string reason);
   longint target = beats_checked + longint'(count) * BLOCKS_PER_SF;
-  longint bits, errors;
-  int latency_min, latency_max, latency_count;
+  longint bits, errors, unmatched, blocks, held, held_min;
+  longint latency_min, latency_max, first_min, first_max;
   int probe_total = 0;
   while (beats_checked < target) @(posedge clk);
-  tb_ber_report(ber, bits, errors, latency_min, latency_max, latency_count);
+  bits = tb_ber_value(ber, "bits");
+  errors = tb_ber_value(ber, "errors");
+  unmatched = tb_ber_value(ber, "unmatched");
+  blocks = tb_ber_value(ber, "latency_count");
+  latency_min = tb_ber_value(ber, "latency_min");
+  latency_max = tb_ber_value(ber, "latency_max");
+  first_min = tb_ber_value(ber, "first_min");
+  first_max = tb_ber_value(ber, "first_max");
+  held = tb_ber_value(ber, "held_count");
+  held_min = tb_ber_value(ber, "held_min");
   for (int f = 0; f < FIELDS; f++) probe_total += probe_count[f];
-  $display("[%0d] %0d beats, %0d payload bits, %0d bit errors, %0d output mismatches, %0d APB mismatches, %0d unit boundary mismatches",
-           cycle, beats, bits, errors, mismatches, apb_mismatches, probe_total);
-  $display("[%0d] ADC-to-LLR latency %0d to %0d cycles over %0d superframes", cycle, latency_min,
-           latency_max, latency_count);
+  $display("[%0d] %0d beats, %0d payload bits, %0d bit errors, %0d blocks matching no sent superframe, %0d output mismatches, %0d APB mismatches, %0d unit boundary mismatches",
+           cycle, beats, bits, errors, unmatched, mismatches, apb_mismatches, probe_total);
+  $display("[%0d] ADC-to-LLR latency over %0d blocks: %0d to %0d cycles (specified %0d) from the ADC block of the last symbol after the %0d-sample ingest delay, %0d to %0d from the ADC block of the first symbol",
+           cycle, blocks, latency_min, latency_max, spec_latency, ING_SKEW + 1, first_min,
+           first_max);
+  if (held != 0)
+    $display("[%0d] %0d held beats, the earliest leaving %0d cycles after its last symbol", cycle,
+             held, held_min);
+
   reason = "";
   if (mismatches != 0) reason = $sformatf("%0d LLR stream mismatches against the model", mismatches);
   else if (apb_mismatches != 0) reason = $sformatf("%0d APB mismatches against the model", apb_mismatches);
   else if (probe_total != 0) reason = $sformatf("%0d unit boundary mismatches against the model", probe_total);
   else if (apb_errors != 0) reason = $sformatf("%0d APB transfers refused", apb_errors);
+  else if (unmatched != 0) reason = $sformatf("%0d blocks match no sent superframe", unmatched);
   else if (bits == 0) reason = "no payload bits checked";
   else if (errors != 0) reason = $sformatf("%0d bit errors in %0d bits", errors, bits);
-  else if (latency_count == 0) reason = "latency not measured";
-  else if (latency_min != latency_max) reason = $sformatf("latency varies from %0d to %0d", latency_min, latency_max);
+  else if (blocks == 0) reason = "latency not measured";
+  else if (latency_min != latency_max || first_min != first_max)
+    reason = $sformatf("latency varies from %0d to %0d cycles (first symbol %0d to %0d)",
+                       latency_min, latency_max, first_min, first_max);
   else if (latency_max > 600) reason = $sformatf("latency %0d cycles above 600", latency_max);
-  else if (latency_min != spec_latency && latency_min != spec_latency + 1)
-    reason = $sformatf("latency %0d cycles, specified %0d (or one more)", latency_min, spec_latency);
+  else if (latency_min != spec_latency)
+    reason = $sformatf("latency %0d cycles, specified %0d", latency_min, spec_latency);
+  else if (held != 0 && held_min <= spec_latency)
+    reason = $sformatf("held beat left %0d cycles after its last symbol", held_min);
   else if (held_violations != 0) reason = "held beat changed";
   else if (gap_errors != 0) reason = "gap flag wrong";
   else if (input_stalls != 0) reason = $sformatf("%0d cycles without ADC samples", input_stalls);
@@ -202,7 +227,8 @@ task automatic run_reset_bus();
   check_traffic(1, reason);
   if (reason != "") finish(1'b0, reason);
 
-  // Arm a commit that changes the QPSK LLR scale
+  // Clear the done flag of the programming commit, then arm one that changes the QPSK LLR scale
+  apb_write(tb_reg("IRQ_STATUS"), tb_reg("IRQ_COMMIT_DONE"));
   scale = 24 | (16 << 8) | (16 << 16) | (16 << 24);
   apb_write(tb_reg("CFG_DMP_SCALE"), scale);
   apb_read(tb_reg("SF_COUNT"), sf);
