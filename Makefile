@@ -51,7 +51,7 @@ formal:
 	done
 
 # Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test, JOBS shared by the copies
-MUTANT_PARALLEL ?= 2
+MUTANT_PARALLEL ?= $(shell echo $$(( $(JOBS) > 4 ? $(JOBS) / 2 : 2 )))
 # With test in the same command the mutants wait for it, and its passing runs are the baselines
 mutants: $(filter test,$(MAKECMDGOALS))
 	MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants JOBS=$(JOBS) MUTANT_PARALLEL=$(MUTANT_PARALLEL) \

@@ -71,7 +71,7 @@ findings with the tests that cover them. The C register header is
 The test command is:
 
 ```
-make lint elab formal test
+make lint elab formal test mutants
 ```
 
 | Target | What it runs |
@@ -81,7 +81,7 @@ make lint elab formal test
 | `make formal` | SymbiYosys proofs of the sequencer and the commit registers |
 | `make test` | Every test of `dv/tests.list`, both full-width builds included |
 | `make sim TEST="name ..."` | The named tests |
-| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
+| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy, with the passing runs of `make test` as baselines when both run in one command |
 | `make accuracy` | The fixed-point receiver model against its floating-point twin, both builds, with SciPy's erfc theory |
 | `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds |
 | `make synth` | Yosys synthesis of every unique module onto ASAP7 and OpenSTA timing at 480 MHz |
@@ -105,13 +105,16 @@ the whole localparam set of its build, so unused parameters are waived.
 | ADC-to-LLR latency, end to end at the ports | 126 cycles at P = 32, the same for every block of the run (125 from the ADC block that holds the last symbol of an aligned block, limit 600) | `top_e2e_p32`, `make test` |
 | End-to-end QPSK, clean channel, cold start, frame at symbol 1234 | 0 bit errors in 94,488 payload bits, every LLR and every unit boundary equal to the chained model | `top_e2e_p32`, `make test` |
 | Equalizer update loop | 45 cycles large, 46 small, 48 at P = 32 (limit 64) | `eq_dd_*`, `make test` |
-| Equalizer update loop, output block to first output on new taps, chained model | 53 cycles large, 54 small, 56 at P = 32 (limit 64), measured with the frame block-count change in a scratch copy before it landed | `make acquisition` |
+| Equalizer update loop, output block to first output on new taps, chained model | 53 cycles large, 54 small (limit 64), 56 at P = 32 from an earlier run | `make acquisition` |
+| Cold start of the chained model, +2.5 GHz, 20 ppm, every impairment | 1,851,264 symbols large, 687,744 small (limit 2,000,000), BER after lock 2.35e-3 and 2.16e-3 | `acquire_large`, `acquire_small`, `make test` |
+| Relock after a timing range error, chained model, -2.5 GHz | 1,662,336 symbols large, 664,704 small (limit 2,000,000) | `acquire_range_large`, `acquire_range_small`, `make test` |
+| Cold start with X and Y exchanged by the channel, chained model | 1,867,648 symbols large, 704,128 small, BER after lock 2.40e-3 and 3.48e-3 | `acquire_exchanged_large`, `acquire_exchanged_small`, `make test` |
 | CPR fixed-point penalty against its floating-point twin | at most 0.09 dB at BER 1e-2, every format, A = 96, 200 kHz | `model_cpr_accuracy`, `make test` |
 | Receiver model penalty against its floating-point twin, equalizer to LLRs, A = 96, 200 kHz | at most 0.21 dB at BER 1e-2 (32QAM, large build), every format in both builds (limit 0.3) | `make accuracy` |
 | FFT against NumPy at N = 128 | worst error 1.34 LSB, rms 0.39 (bound 8.45 and 1.0) | `fft_p32`, `make test` |
 
 The penalties of `make accuracy` per format and build, with their 95%
-intervals, are in `doc/verification.rst`.
+intervals, and every case of `make acquisition` are in `doc/verification.rst`.
 
 ## Known issues
 
@@ -136,21 +139,28 @@ intervals, are in `doc/verification.rst`.
 - `fft_small`, `fft_large`, `cdc_small`, `cdc_large` and `cdc_ted_large` have
   not completed a run, because their builds took 45 to 90 minutes each on the
   loaded machine. `cdc_ted_small`, `demap_small` and `demap_large` passed.
-- The listed tests above, `cpr_pairs_small`, `acquire_large` and
-  `acquire_small` are in `dv/known_failures.list`. `cpr_pairs_small` agrees
-  with the model on every block, but one short 32QAM segment at A = 32
-  reaches an error-to-reference ratio of 0.0217 against the testbench limit of
-  0.02. The two acquisition tests missed 2,000,000 symbols before the frame
-  unit reported `frm_sf_bidx` as a block count, and have not run since.
-- Acquisition (`make acquisition`) has run only with the block-count fix in a
-  scratch copy of the frame model: cold start took 1.85 to 1.86 million
-  symbols in the large build and 0.67 to 0.69 million in the small build at
-  -2.5, 0 and +2.5 GHz. The large build has a 7% margin, because the timing
-  loop cannot hold a 20 ppm offset until the integral path has pulled in.
-- Relock after a timing range error never completes, because the NCO stays
-  at the range edge and the next alignment step clamps again.
-- X and Y exchanged by the channel never give a valid stream, because
-  `seq_eq_swap` is a level in the sequencer and a pulse in the equalizer.
+- The listed tests above and `cpr_pairs_small` are in
+  `dv/known_failures.list`. `cpr_pairs_small` agrees with the model on every
+  block, but one short 32QAM segment at A = 32 reaches an error-to-reference
+  ratio of 0.0217 against the testbench limit of 0.02.
+- The large build acquires with a 7% margin (1.85 to 1.87 million symbols
+  against 2,000,000), because the timing loop cannot hold a 20 ppm offset
+  until the integral path has pulled in. A relock through the timing step,
+  after loss of signal or a timing range error, repeats most of that and
+  takes 1.59 to 1.66 million symbols.
+- The BER in the first superframes after lock depends on the channel draw,
+  and `make acquisition` fails two of its BER checks (limit 1e-2). The small
+  build at -20 ppm with a static timing phase (`clock`) locks with a BER of
+  6.42e-2, which settles below 1e-2 only after some 20 superframes. The
+  large build once relocked after loss of signal with a BER of 0.104, and the
+  same case with the loss eight superframes later gave 3.5e-3. The
+  regression cases pass with their fixed seeds, but a change anywhere in the
+  chain can move them onto a failing draw. In the `clock` case the frequency
+  word enters the pilot-aided tracking at 503,072 against 546,133 for
+  +1 GHz, and the tracking removes the error only slowly while the equalizer
+  taps rotate to follow it. A draw that entered at 554,784 gave a BER of
+  2.4e-3 at once. The frequency unit's hand-over from the coarse estimate is
+  therefore the first suspect.
 - The top-level RTL acquisition, closed-loop and reconfiguration flows, every
   format at the top level, and the phase-continuity and same-setting
   invariants as bound checkers are not written yet.
