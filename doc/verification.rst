@@ -327,6 +327,15 @@ The channel is the acceptance channel with every impairment at once:
      - Cold start at +2.5 GHz within 2,000,000 symbols, BER after lock, the
        integral path holding the clock offset, the NCO range, relock after a
        forced loss of frame
+   * - ``acquire_range_large``, ``acquire_range_small``
+     - P = 128, P = 64
+     - Cold start at -2.5 GHz, then a load of the NCO at the upper edge of
+       its range. The loss must end in a timing range error, and the
+       receiver must relock within 2,000,000 symbols with BER below 1e-2.
+   * - ``acquire_exchanged_large``, ``acquire_exchanged_small``
+     - P = 128, P = 64
+     - Cold start at 0 GHz with X and Y exchanged by the channel. The frame
+       must be found swapped and the BER after lock must be below 1e-2.
    * - ``make acquisition``, ``sweep``
      - both
      - Cold start and loss-of-frame relock at -2.5, 0 and +2.5 GHz
@@ -340,7 +349,7 @@ The channel is the acceptance channel with every impairment at once:
        update loop, a one-symbol slip each way, and X and Y exchanged by the
        channel
 
-The two regression tests run on the P = 32 testbench build, because the
+The regression tests run on the P = 32 testbench build, because the
 testbench holds no RTL, and give up at 4,000,000 symbols. ``make
 acquisition`` is outside CI and gives up at 10,000,000 symbols, so a late
 lock still gives its figure.
@@ -354,11 +363,165 @@ between the copies are the update loop, output to the first output on new
 taps. The DD step code is set to 1 before, so a single changed error shows in
 the output.
 
-The figures of the loops were taken with the frame model changed in a scratch
-copy to report ``frm_sf_bidx`` as a block count, which the frame unit now
-does. ``acquire_large`` and ``acquire_small`` missed the target before that
-change and have not run since, so they are listed in
-``dv/known_failures.list``. Only the first case of each
-build of ``make acquisition`` has run on the repository, because the machine
-was loaded. The top-level RTL flow against the chained model has not been
-written.
+The last full run of ``make acquisition`` gave the figures below. Symbols
+are counted to the first valid LLR beat, from reset release for a cold start
+and from the forced loss for a relock. The BER is taken after the cold start.
+Model time is the processor time of one case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Case
+     - Offset
+     - Cold start
+     - Relock
+     - BER after lock
+     - Model time
+   * - large
+     - cold
+     - -2.5 GHz
+     - 1,859,456
+     - 99,712
+     - 4.10e-3
+     - 30 s
+   * - large
+     - cold
+     - 0 GHz
+     - 1,851,264
+     - 58,752
+     - 2.56e-3
+     - 28 s
+   * - large
+     - cold
+     - +2.5 GHz
+     - 1,851,264
+     - 50,560
+     - 2.35e-3
+     - 27 s
+   * - large
+     - signal
+     - -2.5 GHz
+     - 1,859,456
+     - 1,589,632
+     - 4.10e-3
+     - 48 s
+   * - large
+     - timing
+     - -2.5 GHz
+     - 1,859,456
+     - 1,662,336
+     - 4.10e-3
+     - 44 s
+   * - large
+     - clock
+     - +1.0 GHz
+     - 1,851,264
+     - not run
+     - 2.90e-3
+     - 33 s
+   * - large
+     - drift
+     - 0 GHz
+     - 1,851,264
+     - not run
+     - 2.60e-3
+     - 26 s
+   * - large
+     - slips
+     - 0 GHz
+     - 1,851,264
+     - not run
+     - 2.56e-3
+     - 26 s
+   * - large
+     - exchanged
+     - 0 GHz
+     - 1,867,648
+     - not run
+     - 2.40e-3
+     - 20 s
+   * - small
+     - cold
+     - -2.5 GHz
+     - 671,360
+     - 41,664
+     - 2.45e-3
+     - 12 s
+   * - small
+     - cold
+     - 0 GHz
+     - 671,360
+     - 49,856
+     - 2.45e-3
+     - 11 s
+   * - small
+     - cold
+     - +2.5 GHz
+     - 687,744
+     - 41,664
+     - 2.16e-3
+     - 11 s
+   * - small
+     - signal
+     - -2.5 GHz
+     - 671,360
+     - 595,584
+     - 2.45e-3
+     - 19 s
+   * - small
+     - timing
+     - -2.5 GHz
+     - 671,360
+     - 664,704
+     - 2.45e-3
+     - 19 s
+   * - small
+     - clock
+     - +1.0 GHz
+     - 695,936
+     - not run
+     - 6.42e-2
+     - 13 s
+   * - small
+     - drift
+     - 0 GHz
+     - 671,360
+     - not run
+     - 2.30e-3
+     - 9 s
+   * - small
+     - slips
+     - 0 GHz
+     - 671,360
+     - not run
+     - 2.45e-3
+     - 11 s
+   * - small
+     - exchanged
+     - 0 GHz
+     - 704,128
+     - not run
+     - 3.48e-3
+     - 11 s
+
+Every check passed except two BER checks. The small-build ``clock`` case
+(-20 ppm with a static timing phase) locks with a BER of 6.42e-2. With
+another channel draw the BER over successive groups of four superframes fell
+from 4.4e-2 to 6.8e-3 within 28 superframes, on both polarizations alike,
+and the same draw at +20 ppm gave 4.4e-3 at once. The large-build ``signal``
+case had 6,545 bit errors in 62,992 bits after its relock. A run of the same
+case that forced the loss eight superframes later relocked with a BER of
+3.5e-3. The BER just after lock therefore depends on the draw and on where
+the loss falls. A small-build timing dwell of 4,500 cycles instead of 3,000
+cured the ``clock`` case but gave 6.41e-2 and 1.35e-2 in the cold cases at
+-2.5 and +2.5 GHz. In the failing ``clock`` run the frequency word entered
+TRACK at 503,072 (546,133 is +1 GHz) and rose by about 2,000 per 1,300
+cycles, while the DD taps of the equalizer rotated with the residual offset.
+With the longer dwell it entered at 554,784 and the BER was 2.4e-3 at once.
+The whole run took 798 s wall and 408 s of processor time.
+A relock through the timing step (after loss of signal or a timing range
+error) repeats most of the cold start, so it takes nearly as long. The
+equalizer update loop of the ``clock`` case was 53 cycles in the large build
+and 54 in the small build. The top-level RTL flow against the chained model
+has not been written.
