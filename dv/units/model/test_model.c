@@ -197,6 +197,7 @@ static double run_channel(int p, const channel_case_t *cc, int *errors) {
     cdc = msl_cdc_create(p);
     msl_channel_cd_bank(p, cc->cd_ps_nm, 1550.0, s / 2.0, bank);
     cin->rst_n = 1;
+    cin->tim_tag = 1 << MSL_TAG_VALID;
     for (k = 0; k < 4 * p; k++) {
       cin->reg_cd_wr_en = 1;
       cin->reg_cd_wr_bank = 0;
