@@ -21,83 +21,263 @@ Simulation build
 Verilator flattens a design before it writes C++, and the full-width builds
 contain tens of thousands of copies of a few modules. The testbenches are
 therefore built with hierarchical verilation. ``dv/verilator/hier.vlt`` names
-the modules that are compiled once per parameter set as separate blocks: the
-FFT core and its stages, the dispersion multiplier, the equalizer gradient, the
-PCPE estimator, and the demapper, slicer, frequency and interpolator lanes. The
-RTL is unchanged by this, and so is every check.
+the modules that are compiled once as separate blocks: the dispersion
+multiplier, the equalizer gradient, the PCPE estimator, and the demapper,
+slicer, frequency and interpolator lanes. The RTL is unchanged by this, and so
+is every check. The FFT core and its stages are not hierarchical blocks.
+They take parameters, and Verilator 5.052 builds a parameterized hierarchical
+block but still compiles its instances flat in the parent, so listing them
+only added a second compile of every FFT.
 
 Verilator applies a ``bind`` both inside a hierarchical block and to the stub
 that stands for it in the parent, where the block's internal signals are
 undriven. A module that a checker binds to is therefore never a hierarchical
-block itself, and its checker runs in the block that contains it. The checker
-of ``msl_fft_bfly`` runs inside the separately compiled FFT stages. This was
-shown with a deliberate test bug on a copy of the tree, never on the product:
-``msl_fft_bfly.v`` was changed so that the real sum carries an extra bit at
-position 32 and the top output is taken without saturation, which leaves every
-output bit unchanged and only breaks the headroom rule of
-``a_no_saturation``. ``fft_p32`` then stopped in cycle 129 with that
-assertion failing in ``tb_fft.u_forward.g_stage[6].u_stage.g_bfly[63]``.
+block itself, and its checker runs in the block that contains it. This was
+shown with a deliberate test bug on a copy of the tree, never on the product.
+``msl_cpr_gated_reg.v`` was changed to load a bit only while its mask bit is
+set, so a bit that was set before the mask cleared it stays set. The register
+sits in ``msl_cpr_cov`` inside the separately compiled PCPE estimator.
+``cpr_random_p32`` then stopped in cycle 15, before any output comparison, on
+``a_masked_zero`` in
+``tb_cpr.dut.u_est_y.msl_cpr_est.g_lane[0].u_cov.u_z_im_s3``.
 
 ``dv/run_tests.sh`` groups the tests by testbench build, starts the top-level
 and widest builds first, runs up to half as many builds side by side as there
 are jobs (two compile jobs each, at least two builds), and runs each build's
-tests as soon as it is ready. It reports the wall time and peak memory of every
-build and the wall time of every run.
+tests as soon as it is ready, as many at a time as the build had compile
+jobs. Verilator verilates the hierarchical blocks one after another before
+the C++ build starts, because with ``-j`` its make rules can verilate one block
+twice at the same time and leave a partial block library (a link failure of
+``tb_cpr`` was traced to this). The cycle code of the top-level testbench is
+compiled at ``-O1`` and that of the unit testbenches at ``-O0``. One compile
+of the P = 32 ``tb_top`` took 875 processor seconds at ``-O0`` against 1,498 s
+at ``-O1``, and its ``top_e2e_p32`` run took about twice as long, which pays
+off only where the runs are short. The runner reports the wall time, peak
+memory and processor time of every build and run.
 
-The figures below were taken with ``make sim`` on an 8-core machine that was
-shared with other builds (load average 15 to 40), so they are upper bounds.
-The first two rows compiled at ``-O2``, the others at the current ``-O1``.
+The figures below come from one run of ``.ci/run`` on a clean clone, on an
+8-core machine with nothing else running (``make test`` with ``JOBS=8``, so
+four builds side by side with two compile jobs each). The builds took
+8,930 processor seconds of the 14,614 that the whole run used, and the test
+phase took 2,350 s of wall time.
 
-.. list-table::
+.. list-table:: Testbench builds of one ``.ci/run`` (``make test``)
    :header-rows: 1
 
    * - Testbench
      - Build
-     - Jobs
-     - Build time
-     - Peak memory
+     - Wall time (s)
+     - Processor time (s)
+     - Peak memory (MB)
    * - ``tb_top``
      - large
-     - 6
-     - 1,999 s
-     - not recorded
+     - 1,417
+     - 2,357
+     - 2,786
    * - ``tb_top``
-     - P = 32
-     - 8
-     - 981 s
-     - 2.1 GB
-   * - ``tb_top``
-     - P = 32
-     - 6
-     - 419 s
-     - 0.7 GB
-   * - ``tb_fft``
-     - P = 32
-     - 4
-     - 303 s
-     - 0.36 GB
-   * - ``tb_cdc``
-     - P = 32
-     - 4
-     - 203 s (FFT objects from ccache)
-     - 0.42 GB
-   * - ``tb_demap``
-     - large
-     - 1
-     - 1,148 s
-     - 0.33 GB
-   * - ``tb_demap``
      - small
-     - 2
-     - 230 s
-     - 0.35 GB
+     - 660
+     - 1,117
+     - 1,324
+   * - ``tb_top``
+     - P = 32
+     - 451
+     - 771
+     - 790
+   * - ``tb_fft``
+     - large
+     - 269
+     - 389
+     - 1,001
+   * - ``tb_equalizer``
+     - large
+     - 161
+     - 257
+     - 535
+   * - ``tb_cdc``
+     - large
+     - 459
+     - 643
+     - 1,924
+   * - ``tb_cdc_ted``
+     - large
+     - 371
+     - 483
+     - 1,925
+   * - ``tb_ctrl``
+     - large
+     - 29
+     - 49
+     - 424
+   * - ``tb_ingest``
+     - large
+     - 55
+     - 91
+     - 372
+   * - ``tb_freq``
+     - large
+     - 47
+     - 76
+     - 383
+   * - ``tb_timing``
+     - large
+     - 47
+     - 69
+     - 341
+   * - ``tb_frame``
+     - large
+     - 72
+     - 118
+     - 389
+   * - ``tb_cpr``
+     - large
+     - 105
+     - 181
+     - 1,065
+   * - ``tb_reset``
+     - large
+     - 6
+     - 6
+     - 173
+   * - ``tb_demap``
+     - large
+     - 41
+     - 72
+     - 389
+   * - ``tb_fft``
+     - small
+     - 113
+     - 173
+     - 464
+   * - ``tb_equalizer``
+     - small
+     - 79
+     - 125
+     - 352
+   * - ``tb_cdc``
+     - small
+     - 197
+     - 300
+     - 887
    * - ``tb_cdc_ted``
      - small
-     - 2
-     - 2,647 s
-     - 2.1 GB
+     - 145
+     - 212
+     - 876
+   * - ``tb_ctrl``
+     - small
+     - 23
+     - 42
+     - 424
+   * - ``tb_ingest``
+     - small
+     - 36
+     - 60
+     - 380
+   * - ``tb_freq``
+     - small
+     - 34
+     - 56
+     - 381
+   * - ``tb_timing``
+     - small
+     - 29
+     - 49
+     - 304
+   * - ``tb_frame``
+     - small
+     - 50
+     - 86
+     - 383
+   * - ``tb_cpr``
+     - small
+     - 79
+     - 138
+     - 1,065
+   * - ``tb_demap``
+     - small
+     - 39
+     - 65
+     - 388
+   * - ``tb_fft``
+     - P = 32
+     - 57
+     - 93
+     - 355
+   * - ``tb_equalizer``
+     - P = 32
+     - 72
+     - 121
+     - 697
+   * - ``tb_cdc``
+     - P = 32
+     - 92
+     - 140
+     - 417
+   * - ``tb_ctrl``
+     - P = 32
+     - 21
+     - 37
+     - 424
+   * - ``tb_ingest``
+     - P = 32
+     - 28
+     - 48
+     - 381
+   * - ``tb_freq``
+     - P = 32
+     - 57
+     - 93
+     - 1,466
+   * - ``tb_timing``
+     - P = 32
+     - 23
+     - 39
+     - 304
+   * - ``tb_model``
+     - P = 32
+     - 17
+     - 31
+     - 309
+   * - ``tb_model_symbol``
+     - P = 32
+     - 4
+     - 5
+     - 155
+   * - ``tb_frame``
+     - P = 32
+     - 38
+     - 68
+     - 438
+   * - ``tb_cpr``
+     - P = 32
+     - 134
+     - 195
+     - 3,232
+   * - ``tb_demap``
+     - P = 32
+     - 35
+     - 59
+     - 425
+   * - ``tb_model_rx``
+     - P = 32
+     - 5
+     - 5
+     - 154
+   * - ``tb_ram``
+     - P = 32, macros
+     - 5
+     - 5
+     - 197
+   * - ``tb_acquire``
+     - P = 32
+     - 5
+     - 6
+     - 154
 
-A top-level run at P = 32 simulates about 9,600 cycles in 27 s.
+A top-level QPSK run from cold start simulates about 9,300 cycles at
+P = 32 in 28 s, 11,000 cycles in the small build in 58 s and 15,200 cycles in
+the large build in 202 s.
 
 Invariants
 ----------

@@ -90,7 +90,10 @@ The testbenches are SystemVerilog run by Verilator, and the expected values
 come from the bit-exact C model in `dv/model/` over DPI. The channel generator
 is in `dv/channel/`. Verilator compiles the repeated modules once each as
 hierarchical blocks (`dv/verilator/hier.vlt`), so the full-width builds are
-simulated without RTL changes. `.ci/run` installs the Debian packages it needs
+simulated without RTL changes. One clean `.ci/run` of the whole test command
+took 3,551 s on 8 otherwise idle cores: 600 s for the package install, lint,
+elaboration and formal, 2,350 s for `make test` and 599 s for `make mutants`.
+`.ci/run` installs the Debian packages it needs
 (`time`, `ccache`, `python3-numpy`, `python3-scipy`) and runs the test command
 with the system Python, which has SciPy. Verilator 5.052, slang, Yosys with
 `read_slang` and SymbiYosys are expected on the path.
@@ -102,8 +105,9 @@ the whole localparam set of its build, so unused parameters are waived.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| ADC-to-LLR latency, end to end at the ports | 126 cycles at P = 32, the same for every block of the run (125 from the ADC block that holds the last symbol of an aligned block, limit 600) | `top_e2e_p32`, `make test` |
-| End-to-end QPSK, clean channel, cold start, frame at symbol 1234 | 0 bit errors in 94,488 payload bits, every LLR and every unit boundary equal to the chained model | `top_e2e_p32`, `make test` |
+| ADC-to-LLR latency, end to end at the ports | 134 cycles large, 129 small, 125 at P = 32, equal to the specification and the same for every block of the run, counted from the ADC block that holds the last symbol of the block after the ingest delay (135, 130 and 126 from the ADC block of its first symbol; limit 600) | `top_e2e_large`, `top_e2e_small`, `top_e2e_p32`, `make test` |
+| End-to-end QPSK, clean channel, cold start through the sequencer | 0 bit errors in 62,992 payload bits large (frame at symbol 777) and small (symbol 5555), 94,488 bits at P = 32 (symbol 1234); every LLR and every unit boundary equal to the chained model | `top_e2e_large`, `top_e2e_small`, `top_e2e_p32`, `make test` |
+| Top-level reset and backpressure | core reset alone and bus reset alone in mid-traffic, each with an access in the first cycle after release, and TREADY low for one cycle, in a burst and at TLAST, bit-exact with the model | `top_reset_core_large`, `top_reset_bus_large`, `top_backpressure_large` and their P = 32 twins, `make test` |
 | Equalizer update loop | 45 cycles large, 46 small, 48 at P = 32 (limit 64) | `eq_dd_*`, `make test` |
 | Equalizer update loop, output block to first output on new taps, chained model | 53 cycles large, 54 small (limit 64), 56 at P = 32 from an earlier run | `make acquisition` |
 | Cold start of the chained model, +2.5 GHz, 20 ppm, every impairment | 1,851,264 symbols large, 687,744 small (limit 2,000,000), BER after lock 2.35e-3 and 2.16e-3 | `acquire_large`, `acquire_small`, `make test` |
@@ -116,33 +120,282 @@ the whole localparam set of its build, so unused parameters are waived.
 The penalties of `make accuracy` per format and build, with their 95%
 intervals, and every case of `make acquisition` are in `doc/verification.rst`.
 
+## Synthesis and timing
+
+`make synth` synthesizes both shipped builds with Yosys (slang front end) onto
+the ASAP7 RVT cells and times them with OpenSTA at 480 MHz (2.083 ns) with the
+slow-corner libraries. It runs outside CI, takes `SYNTH_JOBS` tool runs at a
+time (4 by default), and writes `build/synth/summary.md` with the tables below
+and `build/synth/modules.json` with every figure per module.
+
+The whole design is far too large for one flat run, so the flow works on the
+hierarchy. It elaborates the design from `msl_top` and synthesizes every
+unique module, that is every module and parameter set, once. The units and
+every repeated module (lanes, FFT stages, butterflies, Farrow taps, CORDICs,
+rotators) are black boxes in their parent, so the cell count of a module is
+its own logic only. Small helpers (adder trees, sine tables, RAM wrappers,
+counters, gated registers) are flattened into their parent. A build total is
+the sum over its unique modules of the cell count times the number of
+instances in the build. Each Yosys or OpenSTA run is limited to 1,500 s and
+5 GB, and a module whose run does not finish is listed as such and left out of
+the totals.
+
+Each module is timed on its own with registers assumed at its ports (80 ps
+clock-to-output on the inputs, 60 ps setup on the outputs). A parent is timed
+after its lanes, and every lane instance is modelled by the setup time that
+each of its input buses needs and the clock-to-output time of each output bus,
+both taken from the lane's own timing run (the worst over its parameter
+sets). So a path that leaves a register in one module and ends in another is
+timed in the parent with the logic on both sides. Modules over 20,000 cells
+are buffered with `repair_design` before timing, because synthesis leaves the
+tap and coefficient broadcasts unbuffered. Only data pins are timed, because
+the resets are not buffered before placement.
+
+To repeat a run after a change, use
+`python3 syn/run_synth.py --reuse large small`. It keeps the netlist and the
+timing of every module whose own file, include files, flattened helpers and
+`syn/synth.tcl` are older than its netlist and whose lane models are
+unchanged. `--report-only` rewrites the tables from `modules.json`.
+
+### FFT twiddles
+
+`msl_fft_bfly` takes its twiddle through ports, so the netlist of the module
+alone carries four general 16x16 multipliers. The flow reads the twiddle that
+each FFT stage ties to the ports of each butterfly from the elaborated
+hierarchy, counts the butterflies per twiddle and shift, and synthesizes the
+butterfly once per distinct pair. A generated wrapper (written under
+`build/synth/` by `syn/run_synth.py`, not committed) drives the twiddle ports
+with the constant and is flattened, so the constant propagates into the
+products. The trivial twiddles W^0 and -j (W^(N/4)) come out with no `$mul` or
+`$macc` cell. The build totals use the constant-twiddle butterflies. No other
+multiplier coefficient reaches a module port as a constant. The only other
+input tied to a constant is `enable` of `msl_freq_pair`.
+
+### What the figures leave out
+
+- Wires. No module is placed, so there is no wire load, no wire delay and no
+  routing between modules or inside them.
+- The clock tree. The clock is ideal, with no skew or insertion delay.
+- The reset tree and the asynchronous reset pins, which are not timed.
+- Hold checks, which are reported per module but not summarized.
+- Optimization across module boundaries. Logic in a lane that drives an
+  output its parent leaves open is kept, and constants reach a lane only
+  through the twiddle wrappers, so the totals are slightly high.
+- Paths that run straight through a module from an input to an output. The
+  parent's model of a lane has no such arc. Only the control modules have
+  them (listed below), so a path through two of them inside `msl_ctrl` is not
+  timed.
+- The macros. The RAM and register-file macros are counted and timed with
+  their liberty models, and their area is given apart from the standard
+  cells.
+
+### Results
+
+The tables list every module with a result. Cells and area are per instance
+and exclude the lanes. The worst setup slack of a parent includes the paths
+into and out of its lanes. "Not timed" means that the module was synthesized
+but its timing run has not completed.
+
+#### Large build
+
+| Module | Parameter sets | Instances | Cells each | Area each (um2) | Cells, all instances | Worst setup slack (ps) |
+|---|---|---|---|---|---|---|
+| msl_cdc | 1 | 1 | 34365 | 8883.2 | 34365 | not timed |
+| msl_cdc_cmul | 1 | 1024 | 4310 | 584.0 | 4413440 | 394.5 |
+| msl_cdc_coef | 1 | 512 | 347 | 56.5 | 177664 | 1774.8 |
+| msl_cdc_round | 1 | 512 | 82 | 14.7 | 41984 | 1683.2 |
+| msl_cdc_ted | 1 | 1 | 226314 | 31261.1 | 226314 | not timed |
+| msl_cordic | 2 | 9 | 3286 to 4791 | 510.9 to 743.4 | 31079 | 966.1 |
+| msl_cpr | 1 | 1 | 50152 | 6192.3 | 50152 | 567.3 |
+| msl_cpr_cov | 1 | 256 | 4274 | 563.6 | 1094144 | 485.4 |
+| msl_cpr_ctrl | 1 | 1 | 71 | 12.3 | 71 | 1710.7 |
+| msl_cpr_est | 1 | 2 | 22430 | 4398.0 | 44860 | 703.4 |
+| msl_cpr_slicer | 1 | 32 | 2198 | 306.9 | 70336 | 587.8 |
+| msl_cpr_unwrap | 1 | 2 | 4761 | 508.8 | 9522 | 894.2 |
+| msl_cpr_window | 1 | 2 | 8792 | 1502.4 | 17584 | 684.4 |
+| msl_ctrl | 1 | 1 | 0 | 0.0 | 0 | 510.4 |
+| msl_demap | 1 | 1 | 43078 | 7603.5 | 43078 | -1137.0 |
+| msl_demap_llr | 1 | 256 | 64443 | 7492.3 | 16497408 | -1055.2 |
+| msl_eq_grad | 1 | 60 | 40062 | 5628.7 | 2403720 | 582.2 |
+| msl_eq_lane | 1 | 128 | 194484 | 26882.0 | 24893952 | 327.5 |
+| msl_eq_radius_error | 1 | 32 | 2648 | 369.5 | 84736 | 714.7 |
+| msl_eq_tap_bank | 1 | 1 | 52184 | 7048.1 | 52184 | 565.3 |
+| msl_equalizer | 1 | 1 | 5531 | 959.3 | 5531 | -1050.9 |
+| msl_farrow_tap | 2 | 2048 | 2186 to 2555 | 293.0 to 339.9 | 4854784 | 650.8 |
+| msl_fft_bfly | 512 | 9216 | 558 to 2855 | 108.4 to 420.1 | 16447646 | -91.3 |
+| msl_fft_core | 2 | 4 | 0 | 0.0 | 0 | not timed |
+| msl_fft_stage | 18 | 36 | 2 | 0.1 | 72 | not timed |
+| msl_frame | 1 | 1 | 23650 | 7931.2 | 23650 | 1033.5 |
+| msl_frame_match | 1 | 512 | 1408 | 200.4 | 720896 | 1268.1 |
+| msl_frame_rotate | 1 | 256 | 156 | 21.8 | 39936 | 1615.4 |
+| msl_freq | 1 | 1 | 27085 | 3987.1 | 27085 | 305.1 |
+| msl_freq_lane | 1 | 128 | 1489 | 197.8 | 190592 | 586.9 |
+| msl_freq_pair | 1 | 38 | 4373 | 575.0 | 166174 | 332.7 |
+| msl_freq_quartic | 1 | 40 | 4440 | 581.7 | 177600 | 491.1 |
+| msl_ing_gs | 1 | 2 | 461096 | 63466.3 | 922192 | 167.4 |
+| msl_ingest | 1 | 1 | 348 | 59.7 | 348 | not timed |
+| msl_monitor | 1 | 1 | 4460 | 723.0 | 4460 | 662.2 |
+| msl_regs | 1 | 1 | 10845 | 1543.4 | 10845 | 1228.4 |
+| msl_regs_apb | 1 | 1 | 375 | 54.5 | 375 | 1647.1 |
+| msl_rotate | 2 | 544 | 3285 to 3517 | 427.4 to 455.4 | 1794464 | 589.9 |
+| msl_seq | 1 | 1 | 1566 | 211.3 | 1566 | 518.4 |
+| msl_tim_lane | 1 | 4 | 90960 | 13707.3 | 363840 | 513.7 |
+| msl_tim_nco | 1 | 1 | 1752 | 256.4 | 1752 | 557.6 |
+| msl_timing | 1 | 1 | 733 | 138.5 | 733 | 478.6 |
+| msl_top | 1 | 1 | 12 | 4.0 | 12 | not timed |
+
+The instance-weighted total is 75940974 standard cells and 10.377 mm2 of standard-cell area, 0.018 mm2 of macros (134 fakeregfile_32x46, 29 fakeregfile_64x64).
+
+#### Small build
+
+| Module | Parameter sets | Instances | Cells each | Area each (um2) | Cells, all instances | Worst setup slack (ps) |
+|---|---|---|---|---|---|---|
+| msl_cdc | 1 | 1 | 17911 | 4595.5 | 17911 | not timed |
+| msl_cdc_cmul | 1 | 512 | 4310 | 584.0 | 2206720 | 394.5 |
+| msl_cdc_coef | 1 | 256 | 347 | 56.5 | 88832 | 1774.8 |
+| msl_cdc_round | 1 | 256 | 82 | 14.7 | 20992 | 1683.2 |
+| msl_cdc_ted | 1 | 1 | 171394 | 23659.2 | 171394 | not timed |
+| msl_cordic | 2 | 5 | 3286 to 4791 | 510.9 to 743.4 | 17935 | 966.1 |
+| msl_cpr | 1 | 1 | 49709 | 6158.8 | 49709 | 567.3 |
+| msl_cpr_cov | 1 | 128 | 3353 | 450.7 | 429184 | 495.0 |
+| msl_cpr_ctrl | 1 | 1 | 75 | 13.1 | 75 | 1758.4 |
+| msl_cpr_est | 1 | 2 | 11617 | 2238.2 | 23234 | 913.7 |
+| msl_cpr_slicer | 1 | 32 | 2198 | 306.9 | 70336 | 587.8 |
+| msl_cpr_unwrap | 1 | 2 | 2430 | 268.2 | 4860 | 1188.2 |
+| msl_cpr_window | 1 | 2 | 4731 | 830.7 | 9462 | 690.6 |
+| msl_ctrl | 1 | 1 | 0 | 0.0 | 0 | 536.4 |
+| msl_demap | 1 | 1 | 18804 | 3382.9 | 18804 | -1809.9 |
+| msl_demap_llr | 1 | 128 | 30740 | 3683.3 | 3934720 | -968.0 |
+| msl_eq_grad | 1 | 44 | 40062 | 5628.7 | 1762728 | 582.2 |
+| msl_eq_lane | 1 | 64 | 143771 | 19860.8 | 9201344 | 304.6 |
+| msl_eq_radius_error | 1 | 32 | 2648 | 369.5 | 84736 | 714.7 |
+| msl_eq_tap_bank | 1 | 1 | 38088 | 5174.5 | 38088 | 565.3 |
+| msl_equalizer | 1 | 1 | 5227 | 894.9 | 5227 | -1047.9 |
+| msl_farrow_tap | 2 | 1024 | 2186 to 2555 | 293.0 to 339.9 | 2427392 | 650.8 |
+| msl_fft_bfly | 256 | 4096 | 558 to 2830 | 108.4 to 413.4 | 6986454 | -91.3 |
+| msl_fft_core | 2 | 4 | 0 | 0.0 | 0 | not timed |
+| msl_fft_stage | 16 | 32 | 2 | 0.1 | 64 | not timed |
+| msl_frame | 1 | 1 | 12381 | 4067.0 | 12381 | 699.5 |
+| msl_frame_match | 1 | 256 | 1408 | 200.4 | 360448 | 1268.1 |
+| msl_frame_rotate | 1 | 128 | 156 | 21.8 | 19968 | 1615.4 |
+| msl_freq | 1 | 1 | 17410 | 2728.6 | 17410 | 305.1 |
+| msl_freq_lane | 1 | 64 | 1489 | 197.8 | 95296 | 586.9 |
+| msl_freq_pair | 1 | 34 | 4373 | 575.0 | 148682 | 332.7 |
+| msl_freq_quartic | 1 | 36 | 4440 | 581.7 | 159840 | 491.1 |
+| msl_monitor | 1 | 1 | 4448 | 721.7 | 4448 | 666.6 |
+| msl_regs | 1 | 1 | 10928 | 1539.3 | 10928 | 1141.3 |
+| msl_regs_apb | 1 | 1 | 375 | 54.5 | 375 | 1647.1 |
+| msl_rotate | 2 | 288 | 3285 to 3517 | 427.4 to 455.4 | 953504 | 589.9 |
+| msl_seq | 1 | 1 | 1558 | 210.4 | 1558 | 533.3 |
+| msl_tim_lane | 1 | 4 | 46344 | 7083.4 | 185376 | 505.8 |
+| msl_tim_nco | 1 | 1 | 1741 | 252.6 | 1741 | 526.2 |
+| msl_timing | 1 | 1 | 700 | 135.4 | 700 | 470.7 |
+| msl_top | 1 | 1 | 12 | 4.0 | 12 | not timed |
+
+The instance-weighted total is 29542868 standard cells and 4.119 mm2 of standard-cell area, 0.012 mm2 of macros (79 fakeregfile_32x46, 26 fakeregfile_64x64).
+
+#### One FFT before and after
+
+The forward FFT of each build is shown (LOG2N=9 and SHIFT_MASK=511 in the
+large build, LOG2N=8 and SHIFT_MASK=255 in the small build). A butterfly
+with twiddles through ports has four general 16x16 multipliers. With constant
+twiddles the count is the number of `$mul` cells left after constant
+propagation, each with one constant operand.
+
+| Build | Twiddles | Butterflies | 16x16 multipliers | Cells | Area (um2) |
+|---|---|---|---|---|---|
+| Large | Through ports | 2304 | 9216 | 11347200 | 1566813 |
+| Large | Constant, 256 distinct | 2304 (766 without a multiplier) | 5898 | 4192207 | 646496 |
+| Small | Through ports | 1024 | 4096 | 5043200 | 696361 |
+| Small | Constant, 128 distinct | 1024 (382 without a multiplier) | 2442 | 1785659 | 276540 |
+
+### Failing paths
+
+Every path below misses 2.083 ns at the slow corner. The clock is not relaxed
+for any of them.
+
+One path has been fixed in the RTL. `msl_frame` found the first lane with a
+sync-word hit by a 128-bit subtraction (`hit_any - 1`), whose carry chain ran
+from `frm_found` of `msl_frame_match` to `hit_lane_s4` with -225.6 ps of slack
+in the large build. It now marks the lanes above each hit with a log-depth
+prefix OR, which gives the same `hit_first` in the same cycle. The large-build
+`msl_frame` then has 23,650 cells and a worst slack of 1033.5 ps. The small build
+was synthesized after the fix (699.5 ps). Both tables show `msl_frame` after
+the fix, and the large-build total before it.
+
+| Build | Module | Startpoint | Endpoint | Slack (ps) | Planned change |
+|---|---|---|---|---|---|
+| Large | `msl_demap_llr` | `metric_s4[8][5]` | `part_s5[10][74]` | -1055.2 | Form each group minimum and the set minimum as a balanced tree of three compare-select levels instead of a chain of eight. The minimum does not depend on the order, so the LLRs and the latency stay the same. |
+| Small | `msl_demap_llr` | `metric_s4[1][19]` | `part_s5[0][108]` | -968.0 | The same change. |
+| Large | `msl_demap` | a register whose name is lost in mapping | `dmp_member_c4` of `msl_demap_llr` | -1137.0 | The member mask enters the same chain of minimums, and the lane needs it 3.0 ns ahead of the clock, so the same change fixes it. |
+| Large | `msl_equalizer` | read address of `u_rad_ram` | a flop and `raddr_in` of the `u_hist_ram` macros | -1050.9 | One unbuffered inverter takes 2.4 ns on this net, because modules under 20,000 cells are timed without buffering. Buffer every module in the flow before the RTL is judged. |
+| Small | `msl_equalizer` | the same net | the same endpoints | -1047.9 | The same change. |
+| Both | `msl_fft_bfly`, 7 of the 512 constant twiddles | `b_re` or `b_im` input | product register | -91.3 (worst) | A constant product tree with the 80 ps input delay is deeper than the general Booth array. Map the constant products without Booth encoding, and if that is not enough, register `b` ahead of the multiply. |
+
+### Modules without a result
+
+| Build | Module | Instances | State | Planned change |
+|---|---|---|---|---|
+| Both | `msl_ing_lane` | 4 | Yosys ran out of its 5 GB (large after 619 s and 1,387 s in two runs, small after 290 s). | The integer skew select `window[(n_tap+HIST-3-skew_int)*W_ADC+:W_ADC]` becomes one shifter over the whole 2,216-bit window for each of the 259 taps. Shift the window once, or select each tap from its own 18-sample slice, which gives the same taps. |
+| Small | `msl_ing_gs` | 2 | Not run to completion. The large-build module took 1,425 s of the 1,500 s limit. | Move the per-sample correction and gain products into a sample module that the flow maps once. |
+
+The units that contain these modules (`msl_ingest`), the FFT stages and
+cores, `msl_cdc`, `msl_cdc_ted` and `msl_top` are timed after their lanes and
+have no timing result yet, so the build totals leave out `msl_ing_lane` and
+the slack column shows "not timed" for them.
+
+Paths straight through a module were found only in the control modules:
+`msl_seq` (956 ps large, 974 ps small), `msl_regs` (633 ps and 740 ps),
+`msl_cpr_ctrl` (232 ps and 185 ps), `msl_monitor` (195 ps and 192 ps) and
+`msl_regs_apb` (181 ps).
+
+### Run time
+
+No run of both builds has completed yet. The runs so far shared the machine
+with other jobs at a load of about 25 on 8 cores, with 3 tool runs at a time.
+They recorded 8,125 processor seconds in 215 Yosys and OpenSTA runs, and the
+largest run took 4.58 GB. The butterflies take about 2 minutes of wall time
+per batch of 32.
+
 ## Known issues
 
-- The carrier-recovery phase of the RTL can differ from the model by a
-  whole quadrant from reset on. The window sums (`msl_cpr_window`,
-  `msl_cpr_cov`) are not reset, so the first valid windows after reset mix in
-  the random start values, and the unwrap carries the resulting quadrant for
-  good. The pilots remove it, so the LLRs still equal the model, but the
-  `cpr_y`, `cpr_phase_y` and `frm_y` boundaries differ. This fails
-  `top_e2e_small` and `top_reset_core_p32` (seed-dependent; `top_e2e_p32`
-  passes). The planned fix is to reset the window sums, which the model
-  already assumes.
-- The top-level testbench pairs received and sent superframes on the first
-  superframe-start beat, which at P = 64 and above carries only sync
-  symbols, so the bit error count of `top_e2e_small` is wrong.
-  `top_e2e_large` has not completed a run. The latency is therefore measured
-  at P = 32 only.
-- `top_reset_core_p32`, `top_reset_bus_p32`, `top_backpressure_p32`,
-  `top_regs_p32` and `top_monitor_p32` have not completed a run since the
-  end-to-end flow first locked. The large-build reset, backpressure, register
-  and monitor tests are not written yet.
-- `fft_small`, `fft_large`, `cdc_small`, `cdc_large` and `cdc_ted_large` have
-  not completed a run, because their builds took 45 to 90 minutes each on the
-  loaded machine. `cdc_ted_small`, `demap_small` and `demap_large` passed.
-- The listed tests above and `cpr_pairs_small` are in
-  `dv/known_failures.list`. `cpr_pairs_small` agrees with the model on every
-  block, but one short 32QAM segment at A = 32 reaches an error-to-reference
-  ratio of 0.0217 against the testbench limit of 0.02.
+- `fft_large` fails its NumPy check. The RTL equals the C model on every
+  vector, but the inverse transforms of the large build (N = 512) reach an
+  error of 8,725 LSB and an rms error of 30 against NumPy (limits 90.5 and
+  11.3), while the forward transforms are within 1.9 LSB. The small build
+  passes both. The scaling of the 512-point inverse (its shift mask or the
+  test vectors' headroom) has not been diagnosed.
+- `top_regs_p32` fails on two disagreements between RTL and model: one read
+  of the register sweep in cycle 3510 (model 0x00040000, RTL 0x0da60000) and
+  `irq` in cycle 26734 of the interrupt case (model 1, RTL 0). Neither is
+  diagnosed. `top_monitor_p32` runs into the 1,500 s limit of the runner. An
+  earlier run of it found `MON_PILOT_CNT` one below the model in every window
+  and an EVM SNR 2.5 dB below the channel's Es/N0, against a 1 dB limit that
+  the testbench chose and the specification does not give. The large-build
+  register and monitor tests are not written.
+- The P = 32 format tests (`top_fmt_*_p32`) agree with the model on every
+  unit boundary and every LLR, but fail their BER comparison. The RTL-side bit
+  counter of the top-level testbench counts 62 symbols more than the
+  model-side counter of the formats flow, so the two error counts differ
+  (QPSK 17,827 in 94,612 bits against 17,793 in 94,488). The BER of every
+  format is near 0.2, because both counters start at the first beat after
+  lock, before the equalizer has settled. `top_fmt_qam32_p32` does not lock
+  within its 60,000-cycle limit at Es/N0 20 dB. The same formats are not yet
+  run in the small and large builds.
+- `cpr_pairs_small` agrees with the model on every block, but one short 32QAM
+  segment at A = 32 reaches an error-to-reference ratio of 0.0217 against the
+  testbench limit of 0.02, which is not a figure of the specification. The
+  floating-point twin reaches 0.0214 on the same blocks.
+- The tests above are in `dv/known_failures.list`. They run in `make test`
+  and do not fail it.
+- `.ci/run` does not fit 120 minutes on a 2-core machine. On 8 otherwise idle
+  cores its test phase took 2,350 s and lint, elaboration, formal and the
+  package install 600 s more, with 14,614 processor seconds in all and a
+  peak of 4.1 GB in one process. The mutants added 599 s of wall time and
+  3,319 processor seconds. On 2 cores the 17,933 processor seconds of the
+  whole run take at least 150 minutes, so a 2-core run was not tried. The three top-level testbench builds take 4,245 processor
+  seconds of it, because Verilator 5.052 compiles the FFT cores flat in
+  every testbench that contains them.
 - The large build acquires with a 7% margin (1.85 to 1.87 million symbols
   against 2,000,000), because the timing loop cannot hold a 20 ppm offset
   until the integral path has pulled in. A relock through the timing step,
@@ -153,41 +406,25 @@ intervals, and every case of `make acquisition` are in `doc/verification.rst`.
   build at -20 ppm with a static timing phase (`clock`) locks with a BER of
   6.42e-2, which settles below 1e-2 only after some 20 superframes. The
   large build once relocked after loss of signal with a BER of 0.104, and the
-  same case with the loss eight superframes later gave 3.5e-3. The
-  regression cases pass with their fixed seeds, but a change anywhere in the
-  chain can move them onto a failing draw. In the `clock` case the frequency
-  word enters the pilot-aided tracking at 503,072 against 546,133 for
-  +1 GHz, and the tracking removes the error only slowly while the equalizer
-  taps rotate to follow it. A draw that entered at 554,784 gave a BER of
-  2.4e-3 at once. The frequency unit's hand-over from the coarse estimate is
-  therefore the first suspect.
-- The top-level RTL acquisition, closed-loop and reconfiguration flows, every
-  format at the top level, and the phase-continuity and same-setting
-  invariants as bound checkers are not written yet.
-- `make synth` has not completed for either build. The recorded run finished
-  9 of 34 large-build runs, so build totals and most units are not timed.
-  Slacks are before placement and without wire parasitics.
-- The FFT still takes its twiddles through ports, so a separately
-  synthesized butterfly carries four general multipliers. A stage of
-  butterflies with constant twiddle parameters and multiplier-free trivial
-  butterflies was tried. Synthesis estimated one 512-point FFT at about
-  4.2 million cells against 11.35 million, and one constant butterfly missed
-  480 MHz by 24.2 ps. It was taken out again, because with it `tb_fft` took
-  three times as long to build at P = 32 and one compile of `tb_cdc` at
-  P = 32 ran out of memory at 16 GB, most likely because Verilator compiles
-  every distinct butterfly parameter set as a class of its own.
+  same case with the loss eight superframes later gave 3.5e-3. In the `clock`
+  case the frequency word enters the pilot-aided tracking at 503,072 against
+  546,133 for +1 GHz, and the tracking removes the error only slowly while
+  the equalizer taps rotate to follow it. The frequency unit's hand-over from
+  the coarse estimate is therefore the first suspect.
+- The top-level RTL acquisition and closed-loop flows on an impaired channel,
+  the reconfiguration flows, and the formats in the small and large builds
+  are not written yet. Acquisition is shown on the chained model only.
+- `make synth` has not completed for either build (see "Synthesis and
+  timing"). Slacks are before placement and without wire parasitics.
 - `make coverage`, `make pnr` and formal proofs beyond the control unit are
   not built.
-- Mutants are not part of CI yet. The mutant rows run by `make mutants` were
-  last measured at about 3,150 processor seconds. 23 rows are killed, m01 by
-  `ram_macro` and m20 by `cdc_p32`, five are proved equivalent, and m23 is
-  waived (`dv/mutants/results.rst`).
+- The m23 equivalence proof has run at P = 32 and in the small build. The
+  large build splits into 557 partitions and was not run. No P = 32 test can
+  kill m24, because a P = 32 block holds one sub-block, so its row builds the
+  small frame testbench.
 - The whole-model accuracy starts at the equalizer input. Ingest, timing and
   dispersion compensation are not in that chain, so their rounding is not
   part of the figure.
-- A full run of `make test` has not been timed, on eight cores or on two.
-  The processor time is dominated by the FFT-heavy and top-level testbench
-  builds, and a partial run already wrote 23 GB into `build/`.
 - slang `-Weverything` reports sign-conversion and mixed-width warnings in
   several units. Lint runs slang with `-Wextra`.
 - The RAM macro models return old data when a read and a write hit the same
@@ -197,5 +434,7 @@ intervals, and every case of `make acquisition` are in `doc/verification.rst`.
   are at least 8 sub-blocks apart, which the commit controller guarantees.
 - The pilot vote sees only the net turn between pilots, so two slips in one
   pilot period give one correction, or none when they cancel.
+- The phase-continuity checker (`msl_cpr_phase_chk`) sees only sub-block 0 of
+  each block at the unit's ports, so its bound is tight at P = 32 only.
 - The pilot error counts of `top_monitor_p32` are checked against the model,
   because the channel generator cannot flip chosen pilots.
