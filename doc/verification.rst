@@ -288,16 +288,22 @@ Invariants
    * - Invariant
      - Where it is checked
    * - Every lane of a block uses the same committed setting
-     - Unit tests that commit settings mid-traffic (``cpr_window_*``,
-       ``cpr_random_*``, ``demap_p32``, ``freq_random_*``) against the model.
-       Top level not yet run.
+     - Bound checkers ``msl_demap_setting_chk`` (every LLR slot recomputed
+       under the setting loaded at the commit) and ``msl_commit_travel_chk``
+       (the staging set held from the ingest apply until the commit has
+       crossed the pipeline), in every test that holds the demapper or the
+       control unit, top level included, and unit tests that commit settings
+       mid-traffic against the model
    * - Phase is continuous except at a counted slip that pilots remove
-     - ``freq_*`` (phase steps across blocks), ``frame_*`` and
-       ``frame_slips_*`` (one correction counted per isolated slip on X and
-       Y, several in one block, every symbol right from the first pilot
-       after the slip, no pilot error afterwards)
+     - Bound checkers ``msl_cpr_phase_chk`` (no step over a quarter of pi per
+       sub-block on valid blocks) and ``msl_frame_slip_chk`` (every change of
+       the frame unit's quadrant turn while locked is counted in
+       ``frm_slip_count``) in every test that holds the CPR or frame unit,
+       top level included, plus ``frame_slips_*``
    * - Equalizer taps change only between blocks
-     - Bound checker of ``msl_equalizer`` in every ``eq_*`` test
+     - Bound checkers of ``msl_equalizer`` (``a_taps_stable`` and
+       ``msl_eq_block_chk``, which refilters every block with the taps held
+       while it was on the input) in every test that holds the equalizer
    * - Atomic commit and sequencer progress within the sum of the timeouts
      - ``make formal`` (``msl_seq`` and ``msl_regs`` proofs by k-induction,
        depth 8, P = 32) and the same properties as concurrent SVA in
