@@ -50,7 +50,7 @@ known=" $(grep -v '^#' "$repo/dv/known_failures.list" | tr '\n' ' ') "
 
 # Share object files between testbench builds of one run when ccache is there
 if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR="$build_dir/ccache" CCACHE_BASEDIR="$build_dir"
+  export OBJCACHE=ccache CCACHE_DIR="${CCACHE_DIR:-$build_dir/ccache}" CCACHE_BASEDIR="${CCACHE_BASEDIR:-$build_dir}"
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
@@ -118,7 +118,8 @@ run_one() {
   echo "$verdict $name ($(tail -n1 "$run/run.time" 2>/dev/null | cut -d' ' -f1) s)"
 }
 
-# Build a testbench, then run its tests on the cores that the build used
+# Build a testbench, then run its tests side by side. A group may run more tests than it had
+# compile jobs, because the top-level groups finish last and their runs are the longest.
 run_group() {
   local key=$1 i active=0
   local build=${key%%:*} dir=${key#*:}
@@ -127,7 +128,7 @@ run_group() {
       echo "running ${names[$i]}"
       (run_one "$i" >"$results.$i"; cat "$results.$i") &
       active=$((active + 1))
-      if [ $active -ge "$build_jobs" ]; then wait -n; active=$((active - 1)); fi
+      if [ $active -ge "$test_jobs" ]; then wait -n; active=$((active - 1)); fi
     done
     wait
   else
@@ -156,6 +157,7 @@ mapfile -t keys < <(for k in "${keys[@]}"; do weight "$k"; done | sort -s -k1,1n
 slots=$(( jobs / 2 > 2 ? jobs / 2 : 2 ))
 [ ${#keys[@]} -lt $slots ] && slots=${#keys[@]}
 build_jobs=$(( jobs / slots > 1 ? jobs / slots : 1 ))
+test_jobs=$(( jobs / 2 > build_jobs ? jobs / 2 : build_jobs ))
 
 results=$(mktemp -d)/result
 start=$(date +%s)

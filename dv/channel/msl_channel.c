@@ -62,6 +62,18 @@ struct msl_channel {
   int synth_head;
   double synth_ppm;
   double window[WINDOW_POINTS + 1];
+
+  /* Scheduled quadrant steps and the phase they left on each polarization */
+  long long slip_symbol[MSL_CHANNEL_SLIPS];
+  int slip_turn[MSL_CHANNEL_SLIPS];
+  int slip_pols[MSL_CHANNEL_SLIPS];
+  int slip_count;
+  int slips_sent;
+  double slip_phase[2];
+
+  /* Pilot errors sent */
+  long long pilots_sent;
+  long long pilot_errors[2];
 };
 
 /* Random numbers */
@@ -243,6 +255,10 @@ void msl_channel_defaults(msl_channel_cfg_t *cfg, int p) {
   cfg->synth_ppm_per_lsb = 1e6 / 17179869184.0;
   cfg->synth_delay = 32;
   cfg->adc_gain = 64.0;
+  cfg->signal_on = 1;
+  cfg->burst_gain = 1.0;
+  cfg->slip_pols = 3;
+  cfg->pilot_error_pols = 3;
   default_labels(cfg);
 }
 
@@ -383,6 +399,22 @@ int msl_channel_set(msl_channel_t *ch, const char *name, double value) {
   else if (!strcmp(name, "synth_delay")) c->synth_delay = (int)value;
   else if (!strcmp(name, "synth_tau")) c->synth_tau = value;
   else if (!strcmp(name, "adc_gain")) c->adc_gain = value;
+  else if (!strcmp(name, "cfo_rate_hz_per_s")) c->cfo_rate_hz_per_s = value;
+  else if (!strcmp(name, "signal_on")) c->signal_on = (int)value;
+  else if (!strcmp(name, "burst_block")) c->burst_block = (long long)value;
+  else if (!strcmp(name, "burst_blocks")) c->burst_blocks = (int)value;
+  else if (!strcmp(name, "burst_gain")) c->burst_gain = value;
+  else if (!strcmp(name, "pilot_error_every")) c->pilot_error_every = (int)value;
+  else if (!strcmp(name, "pilot_error_pols")) c->pilot_error_pols = (int)value;
+  else if (!strcmp(name, "slip_at")) c->slip_at = (long long)value;
+  else if (!strcmp(name, "slip_pols")) c->slip_pols = (int)value;
+  else if (!strcmp(name, "slip_turn")) {
+    if (ch->slip_count >= MSL_CHANNEL_SLIPS) return -1;
+    ch->slip_symbol[ch->slip_count] = c->slip_at;
+    ch->slip_turn[ch->slip_count] = (int)value & 3;
+    ch->slip_pols[ch->slip_count] = c->slip_pols;
+    ch->slip_count++;
+  }
   else return -1;
   return 0;
 }
@@ -402,9 +434,17 @@ static void transmit_symbol(msl_channel_t *ch, double *sym_re, double *sym_im) {
     ch->cfg.format = ch->cfg.next_format;
     ch->cfg.next_format = -1;
   }
+  int flip = 0;
   format = ch->cfg.format;
   scale = 1.0 / sqrt(mean_energy(format) * msl_channel_grid(format) * msl_channel_grid(format));
   if (ch->cfg.frame_on && (sf_pos < MSL_SYNC_LEN || (sf_pos % MSL_SUB_LEN) == 0)) payload = 0;
+
+  /* Invert the in-phase sign of every n-th pilot, never of a sync symbol */
+  if (!payload && sf_pos >= MSL_SYNC_LEN) {
+    ch->pilots_sent++;
+    if (ch->cfg.pilot_error_every > 0 && ch->pilots_sent % ch->cfg.pilot_error_every == 0)
+      flip = ch->cfg.pilot_error_pols & 3;
+  }
 
   for (pol = 0; pol < 2; pol++) {
     int ci, cq, bits = 0;
@@ -427,6 +467,10 @@ static void transmit_symbol(msl_channel_t *ch, double *sym_re, double *sym_im) {
       ci = (signs & 1) ? -level : level;
       cq = (signs & 2) ? -level : level;
       bits = signs;
+      if ((flip >> pol) & 1) {
+        ci = -ci;
+        ch->pilot_errors[pol]++;
+      }
     }
     ch->rec_coord[slot * 4 + pol * 2] = ci;
     ch->rec_coord[slot * 4 + pol * 2 + 1] = cq;
@@ -434,7 +478,8 @@ static void transmit_symbol(msl_channel_t *ch, double *sym_re, double *sym_im) {
     sym_re[pol] = ci * scale;
     sym_im[pol] = cq * scale;
   }
-  ch->rec_info[slot] = payload | (format << MSL_INFO_FMT_LSB) | (sf_pos << MSL_INFO_SFPOS_LSB);
+  ch->rec_info[slot] = payload | (format << MSL_INFO_FMT_LSB) | (sf_pos << MSL_INFO_SFPOS_LSB) |
+                      ((flip & 1) << MSL_INFO_PILOT_ERR_X) | (((flip >> 1) & 1) << MSL_INFO_PILOT_ERR_Y);
   ch->next_symbol++;
 }
 
@@ -483,6 +528,24 @@ static void produce_chunk(msl_channel_t *ch) {
     }
   }
 
+  /* Step the phase of each polarization at its scheduled symbols */
+  for (n = 0; n < FILTER_CHUNK; n++) {
+    long long at = ch->filtered_end + n;
+    for (k = 0; k < ch->slip_count; k++) {
+      if (at == 2 * ch->slip_symbol[k]) {
+        for (pol = 0; pol < 2; pol++)
+          if ((ch->slip_pols[k] >> pol) & 1) ch->slip_phase[pol] += ch->slip_turn[k] * M_PI / 2.0;
+        ch->slips_sent++;
+      }
+    }
+    for (pol = 0; pol < 2; pol++) {
+      double sc = cos(ch->slip_phase[pol]), sn = sin(ch->slip_phase[pol]);
+      double re = out_re[pol][n], im = out_im[pol][n];
+      out_re[pol][n] = re * sc - im * sn;
+      out_im[pol][n] = re * sn + im * sc;
+    }
+  }
+
   /* Rotate polarization, then mix with the receiver LO */
   for (n = 0; n < FILTER_CHUNK; n++) {
     long long at = ch->filtered_end + n;
@@ -508,6 +571,9 @@ static void produce_chunk(msl_channel_t *ch) {
     }
   }
   ch->filtered_end += FILTER_CHUNK;
+
+  /* Drift the carrier offset once per chunk */
+  ch->cfg.cfo_hz += ch->cfg.cfo_rate_hz_per_s * FILTER_CHUNK / fs;
 }
 
 static double window_at(const msl_channel_t *ch, double x) {
@@ -537,7 +603,7 @@ static double read_lane(const msl_channel_t *ch, int lane, double position) {
 
 void msl_channel_step(msl_channel_t *ch, int freq_corr, msl_channel_out_t *out) {
   const msl_geom_t *g = &ch->geom;
-  double sigma = 0.0, step_size, target, max_skew = 0.0;
+  double sigma = 0.0, step_size, target, max_skew = 0.0, gain;
   long long first = ch->adc_index * g->p;
   int lane, n, k;
 
@@ -558,15 +624,22 @@ void msl_channel_step(msl_channel_t *ch, int freq_corr, msl_channel_out_t *out) 
 
   if (ch->cfg.awgn_on) sigma = sqrt(0.5 / pow(10.0, ch->cfg.esn0_db / 10.0));
 
+  /* Raise the gain for a saturation burst */
+  gain = ch->cfg.adc_gain;
+  if (ch->cfg.burst_blocks > 0 && ch->adc_index >= ch->cfg.burst_block &&
+      ch->adc_index < ch->cfg.burst_block + ch->cfg.burst_blocks)
+    gain *= ch->cfg.burst_gain;
+
   /* Sample, add noise and quantize */
   out->clip_count = 0;
   out->delay_samples = (double)ch->adc_index * g->s - ch->position;
   for (n = 0; n < g->s; n++) {
     for (lane = 0; lane < 4; lane++) {
-      double value = read_lane(ch, lane, ch->position - ch->cfg.skew[lane]);
+      double value = 0.0;
       double code;
+      if (ch->cfg.signal_on) value = read_lane(ch, lane, ch->position - ch->cfg.skew[lane]);
       if (sigma > 0.0) value += sigma * rng_gauss(&ch->rng_noise);
-      code = floor(value * ch->cfg.adc_gain + 0.5);
+      code = floor(value * gain + 0.5);
       if (code > 127.0 || code < -128.0) out->clip_count++;
       if (code > 127.0) code = 127.0;
       if (code < -128.0) code = -128.0;
@@ -620,6 +693,18 @@ void msl_channel_cd_bank(int p, double cd_ps_nm, double wavelength_nm, double de
     }
     coef[k] = ((uint32_t)(im & 0xffff) << 16) | (uint32_t)(re & 0xffff);
   }
+}
+
+double msl_channel_get(const msl_channel_t *ch, const char *name, int *ok) {
+  *ok = 1;
+  if (!strcmp(name, "cfo_hz")) return ch->cfg.cfo_hz;
+  if (!strcmp(name, "pilot_errors_x")) return (double)ch->pilot_errors[0];
+  if (!strcmp(name, "pilot_errors_y")) return (double)ch->pilot_errors[1];
+  if (!strcmp(name, "slips_sent")) return (double)ch->slips_sent;
+  if (!strcmp(name, "tx_symbol")) return (double)ch->next_symbol;
+  if (!strcmp(name, "adc_block")) return (double)ch->adc_index;
+  *ok = 0;
+  return 0.0;
 }
 
 int msl_channel_block(const msl_channel_t *ch) { return ch->geom.p; }

@@ -20,6 +20,11 @@ extern "C" {
 #define MSL_INFO_PAYLOAD 0
 #define MSL_INFO_FMT_LSB 1
 #define MSL_INFO_SFPOS_LSB 3
+#define MSL_INFO_PILOT_ERR_X 16
+#define MSL_INFO_PILOT_ERR_Y 17
+
+/* Quadrant phase steps the generator can hold at once */
+#define MSL_CHANNEL_SLIPS 32
 
 typedef struct {
   int p;
@@ -44,6 +49,15 @@ typedef struct {
   int synth_delay;
   double synth_tau;
   double adc_gain;
+  double cfo_rate_hz_per_s;
+  int signal_on;
+  long long burst_block;
+  int burst_blocks;
+  double burst_gain;
+  int pilot_error_every;
+  int pilot_error_pols;
+  long long slip_at;
+  int slip_pols;
   int label[4][64];
 } msl_channel_cfg_t;
 
@@ -72,8 +86,14 @@ void msl_channel_defaults(msl_channel_cfg_t *cfg, int p);
 msl_channel_t *msl_channel_create(const msl_channel_cfg_t *cfg);
 void msl_channel_destroy(msl_channel_t *channel);
 
-/* Change a setting by name, returns 0 or -1 for an unknown name */
+/* Change a setting by name, returns 0 or -1 for an unknown name or a full slip list.
+   Setting slip_turn to q (1 to 3) schedules a phase step of q quadrants at symbol slip_at of
+   the polarizations in slip_pols (bit 0 X, bit 1 Y). */
 int msl_channel_set(msl_channel_t *channel, const char *name, double value);
+
+/* Read a state by name: cfo_hz (with drift), pilot_errors_x, pilot_errors_y, slips_sent,
+   tx_symbol (next symbol to transmit), adc_block; returns 0 for an unknown name and sets *ok */
+double msl_channel_get(const msl_channel_t *channel, const char *name, int *ok);
 
 /* Set the label of one constellation point (point index as the demapper table) */
 void msl_channel_set_label(msl_channel_t *channel, int format, int point, int label);

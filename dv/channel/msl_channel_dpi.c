@@ -1,4 +1,7 @@
 /* Channel generator DPI wrapper */
+#include <stdio.h>
+#include <stdlib.h>
+
 #include "svdpi.h"
 
 #include "msl_channel.h"
@@ -17,6 +20,17 @@ void *msl_channel_new(int p, int seed) {
 
 int msl_channel_set_param(void *handle, const char *name, double value) {
   return msl_channel_set((msl_channel_t *)handle, name, value);
+}
+
+/* A state of the generator by name, failing the run on an unknown name */
+double msl_channel_get_param(void *handle, const char *name) {
+  int ok;
+  double value = msl_channel_get((msl_channel_t *)handle, name, &ok);
+  if (!ok) {
+    fprintf(stderr, "channel generator has no state %s\n", name);
+    exit(1);
+  }
+  return value;
 }
 
 void msl_channel_set_point_label(void *handle, int format, int point, int label) {

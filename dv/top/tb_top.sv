@@ -499,6 +499,10 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_regs.svh"
   `include "tb_top_formats.svh"
+  `include "tb_top_reconfig.svh"
+  `include "tb_top_slips.svh"
+  `include "tb_top_acquire.svh"
+  `include "tb_top_loops.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e";
@@ -529,6 +533,10 @@ module tb_top;
       "regs": run_regs();
       "monitor": run_monitor();
       "formats": run_formats();
+      "reconfig": run_reconfig();
+      "slips": run_slips();
+      "acquire": run_acquire();
+      "loops": run_loops();
       default: finish(1'b0, {"unknown test ", test_name});
     endcase
   end

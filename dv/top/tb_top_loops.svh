@@ -1,0 +1,5 @@
+// Loops flow
+
+task automatic run_loops();
+  finish(1'b0, "the loops flow is not built");
+endtask

@@ -1,0 +1,5 @@
+// Reconfig flow
+
+task automatic run_reconfig();
+  finish(1'b0, "the reconfig flow is not built");
+endtask
