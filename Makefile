@@ -7,7 +7,7 @@ BUILD_DIR ?= build
 TEST ?=
 export TMPDIR := /tmp
 
-.PHONY: all test sim lint elab formal mutants accuracy acquisition synth clean
+.PHONY: all test sim longtest lint elab formal mutants accuracy acquisition synth clean
 
 all: lint elab formal test
 
@@ -18,6 +18,10 @@ test:
 # Run the tests named in TEST
 sim:
 	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS) $(TEST)
+
+# Run the long sweeps of dv/long_tests.list, or those named in TEST
+longtest:
+	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS) --list dv/long_tests.list $(TEST)
 
 # Lint each shipped build with Verilator and slang, the builds side by side
 lint:

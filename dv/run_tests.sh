@@ -6,12 +6,14 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 build_dir=build
 jobs=$(nproc)
 run_timeout=1500
+test_list=dv/tests.list
 selected=()
 while [ $# -gt 0 ]; do
   case "$1" in
     --build-dir) build_dir=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     --timeout) run_timeout=$2; shift 2 ;;
+    --list) test_list=$2; shift 2 ;;
     *) selected+=("$1"); shift ;;
   esac
 done
@@ -33,7 +35,7 @@ while IFS= read -r line; do
   fi
   names+=("$name"); builds+=("$build"); dirs+=("$dir")
   args+=("$(trim "${plus:-}")"); posts+=("$(trim "${post:-}")")
-done <"$repo/dv/tests.list"
+done <"$repo/$test_list"
 
 if [ ${#names[@]} = 0 ]; then
   echo "no test selected"
