@@ -81,15 +81,20 @@ verilate_and_make() {
 }
 
 build_tb() {
-  local build=$1 dir=$2 top obj log rc opt_fast=-O0
+  local build=$1 dir=$2 top obj log rc opt_fast=-O0 make_jobs=$build_jobs
   top=tb_$(basename "$dir")
   obj="$build_dir/$build/$top"
   log="$obj.build.log"
-  [ "$dir" = dv/top ] && opt_fast=-O1
+
+  # Give the top-level builds, the longest ones, twice the compile jobs
+  if [ "$dir" = dv/top ]; then
+    opt_fast=-O1
+    make_jobs=$((build_jobs * 2))
+  fi
   mkdir -p "$obj"
   echo "building $top for the $build build"
   (cd "$repo" && /usr/bin/time -f '%e %M %U %S' -o "$obj.build.time" \
-      bash -c "$(declare -f verilate_and_make); repo='$repo' build_jobs=$build_jobs opt_fast=$opt_fast verilate_and_make '$top' '$obj' '$build' '$dir'") >"$log" 2>&1
+      bash -c "$(declare -f verilate_and_make); repo='$repo' build_jobs=$make_jobs opt_fast=$opt_fast verilate_and_make '$top' '$obj' '$build' '$dir'") >"$log" 2>&1
   rc=$?
   if [ $rc = 0 ]; then
     echo "built $top for the $build build in $(tail -n1 "$obj.build.time" | cut -d' ' -f1) s"

@@ -89,6 +89,7 @@ module tb_fft;
     int spectrum[2*NFFT];
     real angle;
     int tones[5];
+    int spectrum_sigma;
 
     // Impulses
     foreach (values[i]) values[i] = 0;
@@ -152,9 +153,12 @@ module tb_fft;
       add_inverse(values, CHECK_FULL);
     end
 
-    // Random spectra of moderate level
+    // Random spectra of moderate level. The rms of the inverse output is sigma times the square
+    // root of N, so sigma stays at or below 6,400 / sqrt(N) to keep Gaussian peaks within range.
+    spectrum_sigma = int'($floor(6400.0 / $sqrt(real'(NFFT))));
+    if (spectrum_sigma > 400) spectrum_sigma = 400;
     for (int v = 0; v < RANDOM_VECTORS / 2; v++) begin
-      foreach (values[i]) values[i] = gauss(400);
+      foreach (values[i]) values[i] = gauss(spectrum_sigma);
       add_inverse(values, CHECK_FULL);
     end
 

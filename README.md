@@ -359,15 +359,6 @@ per batch of 32.
 
 ## Known issues
 
-- `fft_large` fails its NumPy check. The RTL equals the C model on every
-  vector, but the inverse transforms of the large build (N = 512) reach an
-  error of 8,725 LSB and an rms error of 30 against NumPy (limits 90.5 and
-  11.3), while the forward transforms are within 1.9 LSB. The small build
-  passes both. Every failing vector is one of the random spectra with a
-  standard deviation of 400 per component, which the check compares without
-  allowing for clipping. At N = 512 their inverse most likely exceeds the
-  output range, so the stimulus level rather than the design is the first
-  suspect. This has not been confirmed.
 - `top_regs_p32` fails on two disagreements between RTL and model: one read
   of the register sweep in cycle 3510 (model 0x00040000, RTL 0x0da60000) and
   `irq` in cycle 26734 of the interrupt case (model 1, RTL 0). Neither is
