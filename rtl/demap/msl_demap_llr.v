@@ -156,6 +156,8 @@ module msl_demap_llr (
   end
 
   // Masked minimum in two steps
+  localparam integer TREE = 8;
+
   function automatic signed [W_MET-1:0] lower;
     input signed [W_MET-1:0] first;
     input signed [W_MET-1:0] second;
@@ -164,10 +166,28 @@ module msl_demap_llr (
     end
   endfunction
 
+  // Three compare-select levels, which keeps the member mask off a long chain
+  function automatic signed [W_MET-1:0] lowest;
+    input [TREE*W_MET-1:0] values;
+    reg signed [W_MET-1:0] pair0;
+    reg signed [W_MET-1:0] pair1;
+    reg signed [W_MET-1:0] pair2;
+    reg signed [W_MET-1:0] pair3;
+    begin
+      pair0  = lower(values[0*W_MET+:W_MET], values[1*W_MET+:W_MET]);
+      pair1  = lower(values[2*W_MET+:W_MET], values[3*W_MET+:W_MET]);
+      pair2  = lower(values[4*W_MET+:W_MET], values[5*W_MET+:W_MET]);
+      pair3  = lower(values[6*W_MET+:W_MET], values[7*W_MET+:W_MET]);
+      lowest = lower(lower(pair0, pair1), lower(pair2, pair3));
+    end
+  endfunction
+
   reg signed [W_MET-1:0] part_next[0:SETS*GROUPS-1];
   reg signed [W_MET-1:0] part_s5[0:SETS*GROUPS-1];
   reg signed [W_MET-1:0] min_next[0:SETS-1];
   reg signed [W_MET-1:0] min_s6[0:SETS-1];
+  reg [TREE*W_MET-1:0] masked;
+  reg [TREE*W_MET-1:0] parts;
   integer set_min;
   integer set_reg;
   integer set_next;
@@ -176,25 +196,29 @@ module msl_demap_llr (
   integer group_next;
   integer member;
 
+  // Replace the points outside the set by the empty metric
   always @* begin
+    masked = {TREE * W_MET{1'b0}};
     for (set_next = 0; set_next < SETS; set_next = set_next + 1) begin
       for (group_next = 0; group_next < GROUPS; group_next = group_next + 1) begin
-        part_next[set_next*GROUPS+group_next] = MET_EMPTY;
         for (member = 0; member < GROUP; member = member + 1) begin
-          if (dmp_member_c4[set_next*POINTS+group_next*GROUP+member])
-            part_next[set_next*GROUPS+group_next] = lower(
-              part_next[set_next*GROUPS+group_next], metric_s4[group_next*GROUP+member]
-            );
+          masked[member*W_MET+:W_MET] = dmp_member_c4[set_next*POINTS+group_next*GROUP+member] ?
+              metric_s4[group_next*GROUP+member] : MET_EMPTY;
         end
+        part_next[set_next*GROUPS+group_next] = lowest(masked);
       end
     end
   end
 
+  // Pad the group minimums to the tree width
   always @* begin
+    parts = {TREE * W_MET{1'b0}};
     for (set_min = 0; set_min < SETS; set_min = set_min + 1) begin
-      min_next[set_min] = MET_EMPTY;
-      for (group_min = 0; group_min < GROUPS; group_min = group_min + 1)
-      min_next[set_min] = lower(min_next[set_min], part_s5[set_min*GROUPS+group_min]);
+      for (group_min = 0; group_min < TREE; group_min = group_min + 1) begin
+        parts[group_min*W_MET+:W_MET] = (group_min < GROUPS) ?
+            part_s5[set_min*GROUPS+group_min] : MET_EMPTY;
+      end
+      min_next[set_min] = lowest(parts);
     end
   end
 
