@@ -16,10 +16,7 @@ module msl_ing_gs (
 
   localparam integer W_LANE_BUS = S * W_SMP;
   localparam integer W_COEF_GS = 16;
-  localparam integer FRAC = 14;
-  localparam integer W_CPROD = W_COEF_GS + W_SMP;
   localparam integer W_QO = W_SMP + 1;
-  localparam integer W_GPROD = W_COEF_GS + 1 + W_QO;
   localparam integer EST_LEN = SUB_LEN;
   localparam integer W_CORR_TERM = W_SMP + W_QO;
   localparam integer W_POW_TERM = 2 * W_SMP;
@@ -31,10 +28,6 @@ module msl_ing_gs (
   localparam integer W_STEP = W_COEF_GS + 3;
   localparam [W_COEF_GS-1:0] GAIN_UNITY = 16'd16384;
   localparam integer CTRL_LEN = 8;
-  localparam signed [W_QO-1:0] QO_MAX = 1023;
-  localparam signed [W_QO-1:0] QO_MIN = -1024;
-  localparam signed [W_SMP-1:0] SMP_MAX = 511;
-  localparam signed [W_SMP-1:0] SMP_MIN = -512;
 
   input wire clk;
   input wire rst_n;
@@ -42,11 +35,9 @@ module msl_ing_gs (
   input wire [W_LANE_BUS-1:0] lane_q;
   input wire update_en;
   input wire [W_SHIFT-1:0] gs_shift;
-  output reg [W_LANE_BUS-1:0] pol_i;
-  output reg [W_LANE_BUS-1:0] pol_q;
+  output wire [W_LANE_BUS-1:0] pol_i;
+  output wire [W_LANE_BUS-1:0] pol_q;
 
-  integer n_cprod;
-  integer n_gain;
   integer n_corr;
   integer n_pow;
   integer stage;
@@ -57,73 +48,26 @@ module msl_ing_gs (
   reg signed [W_COEF_GS-1:0] corr_bcast;
   reg [W_COEF_GS-1:0] gain_bcast;
 
-  // Multiply I by the correlation
-  reg [S*W_CPROD-1:0] cprod_s8;
-  reg [W_LANE_BUS-1:0] i_s8;
-  reg [W_LANE_BUS-1:0] q_s8;
-
-  always @(posedge clk) begin
-    for (n_cprod = 0; n_cprod < S; n_cprod = n_cprod + 1) begin
-      cprod_s8[n_cprod*W_CPROD+:W_CPROD] <= corr_bcast * $signed(lane_i[n_cprod*W_SMP+:W_SMP]);
-    end
-    i_s8 <= lane_i;
-    q_s8 <= lane_q;
-  end
-
-  // Remove the correlated part of Q
-  localparam integer W_QDIFF = W_CPROD + 2;
-  localparam integer W_QROUND = W_QDIFF - FRAC;
-  localparam integer W_GROUND = W_GPROD - FRAC;
-  localparam signed [W_QDIFF-1:0] QHALF = 1 <<< (FRAC - 1);
-  localparam signed [W_GPROD-1:0] GHALF = 1 <<< (FRAC - 1);
-  localparam signed [W_QROUND-1:0] QROUND_MAX = 1023;
-  localparam signed [W_QROUND-1:0] QROUND_MIN = -1024;
-  localparam signed [W_GROUND-1:0] GROUND_MAX = 511;
-  localparam signed [W_GROUND-1:0] GROUND_MIN = -512;
-  reg [S*W_QO-1:0] qo_s9;
-  reg [W_LANE_BUS-1:0] i_s9;
-  reg [S*W_GPROD-1:0] gprod_s10;
-  reg [W_LANE_BUS-1:0] i_s10;
-  wire [S*W_QO-1:0] qo_round;
-  wire [W_LANE_BUS-1:0] q_round;
+  // Correct every sample
+  wire [W_LANE_BUS-1:0] i_s9;
+  wire [S*W_QO-1:0] qo_s9;
   genvar k;
 
   generate
     for (k = 0; k < S; k = k + 1) begin : g_smp
-      wire signed [W_SMP-1:0] q_k = q_s8[k*W_SMP+:W_SMP];
-      wire signed [W_CPROD-1:0] cprod_k = cprod_s8[k*W_CPROD+:W_CPROD];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [W_QDIFF-1:0] qdiff_k = {{(W_QDIFF - W_SMP - FRAC) {q_k[W_SMP-1]}}, q_k, {FRAC{1'b0}}}
-          - {{2{cprod_k[W_CPROD-1]}}, cprod_k} + QHALF;  // low bits fall away in the rounding
-      wire signed [W_GPROD-1:0] gsum_k = $signed(gprod_s10[k*W_GPROD+:W_GPROD]) + GHALF;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [W_QROUND-1:0] qround_k = qdiff_k[W_QDIFF-1:FRAC];
-      wire signed [W_GROUND-1:0] ground_k = gsum_k[W_GPROD-1:FRAC];
-      assign qo_round[k*W_QO+:W_QO] = (qround_k > QROUND_MAX) ? QO_MAX :
-          (qround_k < QROUND_MIN) ? QO_MIN : qround_k[W_QO-1:0];
-      assign q_round[k*W_SMP+:W_SMP] = (ground_k > GROUND_MAX) ? SMP_MAX :
-          (ground_k < GROUND_MIN) ? SMP_MIN : ground_k[W_SMP-1:0];
+      msl_ing_gs_sample u_sample (
+          .clk      (clk),
+          .corr_coef(corr_bcast),
+          .gain_coef(gain_bcast),
+          .sample_i (lane_i[k*W_SMP+:W_SMP]),
+          .sample_q (lane_q[k*W_SMP+:W_SMP]),
+          .i_s9     (i_s9[k*W_SMP+:W_SMP]),
+          .qo_s9    (qo_s9[k*W_QO+:W_QO]),
+          .pol_i    (pol_i[k*W_SMP+:W_SMP]),
+          .pol_q    (pol_q[k*W_SMP+:W_SMP])
+      );
     end
   endgenerate
-
-  always @(posedge clk) begin
-    qo_s9 <= qo_round;
-    i_s9  <= i_s8;
-  end
-
-  // Apply the Q gain
-  always @(posedge clk) begin
-    for (n_gain = 0; n_gain < S; n_gain = n_gain + 1) begin
-      gprod_s10[n_gain*W_GPROD+:W_GPROD] <= $signed({1'b0, gain_bcast}) *
-          $signed(qo_s9[n_gain*W_QO+:W_QO]);
-    end
-    i_s10 <= i_s9;
-  end
-
-  always @(posedge clk) begin
-    pol_i <= i_s10;
-    pol_q <= q_round;
-  end
 
   // Form the correlation terms of the estimation group
   reg [EST_LEN*W_CORR_TERM-1:0] corr_term_s10;

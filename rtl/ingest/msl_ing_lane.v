@@ -42,7 +42,6 @@ module msl_ing_lane (
   output reg [S*W_SMP-1:0] lane_out;
 
   integer n_sat;
-  integer n_tap;
 
   // Register the codes, zero on loss of signal
   reg [W_LANE_BUS-1:0] code_s1;
@@ -83,14 +82,28 @@ module msl_ing_lane (
   end
 
   // Select the integer skew
-  wire [(S+HIST)*W_ADC-1:0] window = {code_s1, hist_s1};
+  localparam integer W_WINDOW = (S + HIST) * W_ADC;
+  wire [W_WINDOW-1:0] window = {code_s1, hist_s1};
   wire [W_INT-1:0] skew_int = skew[W_SKEW-1:W_FRAC];
+  localparam integer DROP_MAX = HIST - 3;
+  wire [W_INT-1:0] drop = DROP_MAX[W_INT-1:0] - skew_int;
+  /* verilator lint_off UNUSEDSIGNAL */  // the top samples are never a tap
+  reg [W_WINDOW-1:0] aligned;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [(S+3)*W_ADC-1:0] tap_s2;
+  integer level;
+
+  // Shift the whole window once, one level per bit of the drop, so that each
+  // tap is a fixed slice and synthesis builds no shifter per tap
+  always @(*) begin
+    aligned = window;
+    for (level = 0; level < W_INT; level = level + 1) begin
+      if (drop[level]) aligned = aligned >> ((1 << level) * W_ADC);
+    end
+  end
 
   always @(posedge clk) begin
-    for (n_tap = 0; n_tap < S + 3; n_tap = n_tap + 1) begin
-      tap_s2[n_tap*W_ADC+:W_ADC] <= window[(n_tap+HIST-3-{28'd0, skew_int})*W_ADC+:W_ADC];
-    end
+    tap_s2 <= aligned[(S+3)*W_ADC-1:0];
   end
 
   // Compute the fractional skew weights
