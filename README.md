@@ -428,7 +428,8 @@ per batch of 32.
   are at least 8 sub-blocks apart, which the commit controller guarantees.
 - The pilot vote sees only the net turn between pilots, so two slips in one
   pilot period give one correction, or none when they cancel.
-- The phase-continuity checker (`msl_cpr_phase_chk`) sees only sub-block 0 of
-  each block at the unit's ports, so its bound is tight at P = 32 only.
-- The pilot error counts of `top_monitor_p32` are checked against the model,
-  because the channel generator cannot flip chosen pilots.
+- The output-phase checker (`msl_phase_slip_chk`) reads the frame unit's
+  quadrant turn of each sub-block back from its symbols. It skips the slip
+  count of a block that is invalid or has a sub-block whose turn cannot be
+  read (for example one of all-zero symbols), and it is bound to `msl_top`
+  only, so the frame unit tests rely on `msl_frame_slip_chk`.
