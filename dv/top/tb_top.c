@@ -1,4 +1,5 @@
 /* Top-level testbench helpers */
+#include <math.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -21,21 +22,26 @@ typedef struct {
   uint32_t tuser[MSL_TUSER_WORDS_MAX];
 } tb_beat_t;
 
+/* Transmitted labels per superframe position, ring of superframes */
+typedef struct {
+  int label[TB_SF_RING][MSL_SF_LEN][2];
+  int payload[TB_SF_RING][MSL_SF_LEN];
+  long long cycle[TB_SF_RING][MSL_SF_LEN];
+  int lane[TB_SF_RING][MSL_SF_LEN];
+  long long sf;
+  int last_pos;
+
+  /* Ingest delay in samples, the programmed skew plus the fixed sample */
+  int delay_samples;
+} tb_tx_t;
+
 typedef struct {
   int p;
   int llr_slots;
   int blocks_per_sf;
 
-  /* Transmitted labels per superframe position, ring of superframes */
-  int tx_label[TB_SF_RING][MSL_SF_LEN][2];
-  int tx_payload[TB_SF_RING][MSL_SF_LEN];
-  long long tx_cycle[TB_SF_RING][MSL_SF_LEN];
-  int tx_lane[TB_SF_RING][MSL_SF_LEN];
-  long long tx_sf;
-  int tx_last_pos;
-
-  /* Ingest delay in samples, the programmed skew plus the fixed sample */
-  int delay_samples;
+  /* Sent record, own or shared with another counter */
+  tb_tx_t *tx;
 
   /* Receive side */
   long long rx_sf;
@@ -48,6 +54,7 @@ typedef struct {
   long long errors;
   long long payload_symbols;
   long long unmatched_blocks;
+  long long beats_scored;
 
   /* Latency of beats that were not held, from the ADC block that holds the last symbol after
      the ingest delay and from the ADC block of the first symbol */
@@ -92,6 +99,13 @@ int tb_reg(const char *name) {
       {"FRM_STATUS", MSL_FRM_STATUS},
       {"MON_DROP", MSL_MON_DROP},
       {"MON_LOCK_LOSS", MSL_MON_LOCK_LOSS},
+      {"MON_SLIP", MSL_MON_SLIP},
+      {"MON_RELOCK", MSL_MON_RELOCK},
+      {"MON_ALIGN", MSL_MON_ALIGN},
+      {"MON_TIMEOUT", MSL_MON_TIMEOUT},
+      {"TIM_STATUS", MSL_TIM_STATUS},
+      {"FRQ_EST", MSL_FRQ_EST},
+      {"CMD_TIM_LOAD", MSL_CMD_TIM_LOAD},
       {"CFG_MODE", MSL_CFG_MODE},
       {"CFG_ING", MSL_CFG_ING},
       {"CFG_SKEW0", MSL_CFG_SKEW(0)},
@@ -120,7 +134,7 @@ int tb_reg(const char *name) {
   return -1;
 }
 
-void *tb_ber_new(int p) {
+static tb_ber_t *ber_alloc(int p, tb_tx_t *tx) {
   tb_ber_t *ber = (tb_ber_t *)calloc(1, sizeof(*ber));
   msl_geom_t geom;
   if (!ber || msl_geom_init(&geom, p) != 0) {
@@ -132,18 +146,37 @@ void *tb_ber_new(int p) {
     free(ber);
     return NULL;
   }
+  if (!tx) {
+    tx = (tb_tx_t *)calloc(1, sizeof(*tx));
+    if (!tx) {
+      free(ber->waiting);
+      free(ber);
+      return NULL;
+    }
+    tx->sf = -1;
+    tx->last_pos = MSL_SF_LEN;
+    tx->delay_samples = 1;
+  }
+  ber->tx = tx;
   ber->p = p;
   ber->llr_slots = geom.llr_slots;
   ber->blocks_per_sf = geom.blocks_per_sf;
-  ber->tx_sf = -1;
-  ber->tx_last_pos = MSL_SF_LEN;
-  ber->delay_samples = 1;
   ber->rx_sf = -1;
   ber->rx_last_bidx = -1;
   ber->latency_min = -1;
   ber->first_min = -1;
   ber->held_min = -1;
   return ber;
+}
+
+void *tb_ber_new(int p) { return ber_alloc(p, NULL); }
+
+/* A second counter that scores its own stream against the sent record of another one, so two
+   streams are judged by the same labels, pairing and latency rules */
+void *tb_ber_new_shared(void *source) {
+  tb_ber_t *owner = (tb_ber_t *)source;
+  if (!owner) return NULL;
+  return ber_alloc(owner->p, owner->tx);
 }
 
 /* Record the symbols the channel sent in one cycle */
@@ -156,29 +189,30 @@ void tb_ber_tx(void *handle, long long cycle, const svOpenArrayHandle bits_x,
   msl_dpi_get_ints(bits_y, by, ber->p);
   msl_dpi_get_ints(info, inf, ber->p);
   for (k = 0; k < ber->p; k++) {
+    tb_tx_t *tx = ber->tx;
     int pos = (inf[k] >> MSL_INFO_SFPOS_LSB) & (MSL_SF_LEN - 1);
     int slot;
 
     /* Open the next superframe with every position unsent */
-    if (pos < ber->tx_last_pos) {
-      ber->tx_sf++;
-      slot = (int)(ber->tx_sf % TB_SF_RING);
-      memset(ber->tx_payload[slot], 0, sizeof(ber->tx_payload[slot]));
-      for (i = 0; i < MSL_SF_LEN; i++) ber->tx_cycle[slot][i] = -1;
+    if (pos < tx->last_pos) {
+      tx->sf++;
+      slot = (int)(tx->sf % TB_SF_RING);
+      memset(tx->payload[slot], 0, sizeof(tx->payload[slot]));
+      for (i = 0; i < MSL_SF_LEN; i++) tx->cycle[slot][i] = -1;
     }
-    ber->tx_last_pos = pos;
+    tx->last_pos = pos;
 
-    slot = (int)(ber->tx_sf % TB_SF_RING);
-    ber->tx_label[slot][pos][0] = bx[k];
-    ber->tx_label[slot][pos][1] = by[k];
-    ber->tx_payload[slot][pos] = (inf[k] >> MSL_INFO_PAYLOAD) & 1;
-    ber->tx_cycle[slot][pos] = cycle;
-    ber->tx_lane[slot][pos] = k;
+    slot = (int)(tx->sf % TB_SF_RING);
+    tx->label[slot][pos][0] = bx[k];
+    tx->label[slot][pos][1] = by[k];
+    tx->payload[slot][pos] = (inf[k] >> MSL_INFO_PAYLOAD) & 1;
+    tx->cycle[slot][pos] = cycle;
+    tx->lane[slot][pos] = k;
   }
 }
 
 /* Common ingest delay of the lanes in samples, which moves a late lane into the next block */
-void tb_ber_delay(void *handle, int samples) { ((tb_ber_t *)handle)->delay_samples = samples; }
+void tb_ber_delay(void *handle, int samples) { ((tb_ber_t *)handle)->tx->delay_samples = samples; }
 
 static int beat_llr(const uint32_t *tdata, int slot_index, int slots, int bit) {
   int pos = (slot_index * slots + bit) * MSL_W_LLR;
@@ -197,7 +231,7 @@ static int payload_marks(const tb_ber_t *ber, const uint32_t *tuser) {
 
 /* Whether a transmitted superframe is still held in the ring */
 static int tx_held(const tb_ber_t *ber, long long tx_sf) {
-  return tx_sf >= 0 && tx_sf <= ber->tx_sf && tx_sf > ber->tx_sf - TB_SF_RING;
+  return tx_sf >= 0 && tx_sf <= ber->tx->sf && tx_sf > ber->tx->sf - TB_SF_RING;
 }
 
 /* Errors of one received block against a transmitted superframe. A symbol marked as payload
@@ -216,7 +250,7 @@ static long long block_errors(const tb_ber_t *ber, long long tx_sf, const uint32
     int pos = bidx * ber->p + lane;
     int marked = (tuser[m / 32] >> (m % 32)) & 1;
     int i;
-    if (ber->tx_cycle[slot][pos] < 0 || marked != ber->tx_payload[slot][pos]) {
+    if (ber->tx->cycle[slot][pos] < 0 || marked != ber->tx->payload[slot][pos]) {
       errors += bits;
       if (marked) (*symbols)++;
       continue;
@@ -225,7 +259,7 @@ static long long block_errors(const tb_ber_t *ber, long long tx_sf, const uint32
     (*symbols)++;
     for (i = 0; i < bits; i++) {
       int hard = (beat_llr(tdata, m, ber->llr_slots, i) >> 3) & 1;
-      if (hard != ((ber->tx_label[slot][pos][pol] >> i) & 1)) errors++;
+      if (hard != ((ber->tx->label[slot][pos][pol] >> i) & 1)) errors++;
     }
   }
   return errors;
@@ -240,6 +274,7 @@ static void check_beat(tb_ber_t *ber, const tb_beat_t *beat) {
   long long symbols, first, last, latency;
   int last_pos;
 
+  ber->beats_scored++;
   if (!tx_held(ber, tx_sf) || bidx >= ber->blocks_per_sf) {
     ber->unmatched_blocks++;
     return;
@@ -250,13 +285,13 @@ static void check_beat(tb_ber_t *ber, const tb_beat_t *beat) {
 
   /* Find the ADC blocks of the first symbol and of the delayed last symbol */
   last_pos = bidx * ber->p + ber->p - 1;
-  first = ber->tx_cycle[slot][bidx * ber->p];
-  last = ber->tx_cycle[slot][last_pos];
+  first = ber->tx->cycle[slot][bidx * ber->p];
+  last = ber->tx->cycle[slot][last_pos];
   if (first < 0 || last < 0) {
     ber->unmatched_blocks++;
     return;
   }
-  last += (2 * ber->tx_lane[slot][last_pos] + ber->delay_samples) / (2 * ber->p);
+  last += (2 * ber->tx->lane[slot][last_pos] + ber->tx->delay_samples) / (2 * ber->p);
 
   /* Take the latency of a beat that was not held */
   latency = beat->cycle - last;
@@ -311,7 +346,7 @@ int tb_ber_beat(void *handle, long long cycle, int held, const svOpenArrayHandle
   }
 
   /* Pair the received superframe with the sent one that fits this beat best */
-  for (candidate = ber->tx_sf; tx_held(ber, candidate); candidate--) {
+  for (candidate = ber->tx->sf; tx_held(ber, candidate); candidate--) {
     long long e = block_errors(ber, candidate, beat.tdata, beat.tuser, &symbols);
     if (best < 0 || e < best_errors) {
       best = candidate;
@@ -365,6 +400,8 @@ long long tb_ber_value(void *handle, const char *name) {
   if (!strcmp(name, "bits")) return ber->bits;
   if (!strcmp(name, "errors")) return ber->errors;
   if (!strcmp(name, "unmatched")) return ber->unmatched_blocks;
+  if (!strcmp(name, "beats")) return ber->beats_scored;
+  if (!strcmp(name, "symbols")) return ber->payload_symbols;
   if (!strcmp(name, "latency_min")) return ber->latency_min;
   if (!strcmp(name, "latency_max")) return ber->latency_max;
   if (!strcmp(name, "first_min")) return ber->first_min;
@@ -374,6 +411,97 @@ long long tb_ber_value(void *handle, const char *name) {
   if (!strcmp(name, "held_min")) return ber->held_min;
   fprintf(stderr, "tb_ber_value: unknown result %s\n", name);
   return -1;
+}
+
+/* AWGN theory of nearest-point decisions with the channel generator's labels, the decision
+   the sign of a max-log LLR makes. Square formats are summed over rectangular cells, and each
+   missing 32QAM corner is split along its diagonal by a numerical integral. */
+static double gauss_interval(double low, double high, double mean, double sigma) {
+  double scale = sqrt(2.0) * sigma;
+  double upper = isinf(low) ? 1.0 : 0.5 * erfc((low - mean) / scale);
+  double lower = isinf(high) ? 0.0 : 0.5 * erfc((high - mean) / scale);
+  return upper - lower;
+}
+
+static int popcount(int value) {
+  int count = 0;
+  for (; value; value &= value - 1) count++;
+  return count;
+}
+
+static int gray(int value) { return value ^ (value >> 1); }
+
+double tb_ber_theory(int format, double esn0_db) {
+  static const int bits_of[4] = {2, 4, 5, 6};
+  static const int side_of[4] = {2, 4, 6, 8};
+  int bits, side, largest, count = 0, n, a, b, k;
+  int u[64], v[64], label[64], index[17][17];
+  double energy = 0.0, sigma, total = 0.0;
+
+  if (format < 0 || format > 3) return -1.0;
+  bits = bits_of[format];
+  side = side_of[format];
+  largest = side - 1;
+
+  /* List the points in demapper order with their labels */
+  for (a = 0; a < 17; a++)
+    for (b = 0; b < 17; b++) index[a][b] = -1;
+  for (b = -largest; b <= largest; b += 2)
+    for (a = -largest; a <= largest; a += 2) {
+      if (format == 2 && abs(a) == 5 && abs(b) == 5) continue;
+      u[count] = a;
+      v[count] = b;
+      if (format == 2)
+        label[count] = count;
+      else
+        label[count] = gray((a + largest) / 2) | (gray((b + largest) / 2) << (bits / 2));
+      index[a + 8][b + 8] = label[count];
+      energy += (double)(a * a + b * b);
+      count++;
+    }
+  energy /= count;
+  sigma = sqrt(energy / pow(10.0, esn0_db / 10.0) / 2.0);
+
+  for (n = 0; n < count; n++)
+    for (a = -largest; a <= largest; a += 2) {
+      double x_low = a == -largest ? -INFINITY : a - 1.0;
+      double x_high = a == largest ? INFINITY : a + 1.0;
+      double px = gauss_interval(x_low, x_high, u[n], sigma);
+      for (b = -largest; b <= largest; b += 2) {
+        double y_low = b == -largest ? -INFINITY : b - 1.0;
+        double y_high = b == largest ? INFINITY : b + 1.0;
+        int sign_a = a > 0 ? 1 : -1, sign_b = b > 0 ? 1 : -1;
+        double mean_x, mean_y, near_x = 0.0, corner, step, top;
+        int flat, tall;
+
+        if (index[a + 8][b + 8] >= 0) {
+          total += px * gauss_interval(y_low, y_high, v[n], sigma) *
+                   popcount(index[a + 8][b + 8] ^ label[n]);
+          continue;
+        }
+
+        /* Split the corner: x > 4 and 4 < y < x goes to the flat neighbour */
+        mean_x = sign_a * u[n];
+        mean_y = sign_b * v[n];
+        top = fmax(4.0, mean_x) + 12.0 * sigma;
+        step = (top - 4.0) / 4000.0;
+        for (k = 0; k <= 4000; k++) {
+          double x = 4.0 + k * step;
+          double weight = (k == 0 || k == 4000) ? 1.0 : (k % 2 ? 4.0 : 2.0);
+          double density = exp(-(x - mean_x) * (x - mean_x) / (2.0 * sigma * sigma)) /
+                           (sqrt(2.0 * M_PI) * sigma);
+          near_x += weight * density * gauss_interval(4.0, x, mean_y, sigma);
+        }
+        near_x *= step / 3.0;
+        corner = gauss_interval(4.0, INFINITY, mean_x, sigma) *
+                 gauss_interval(4.0, INFINITY, mean_y, sigma);
+        flat = index[a + 8][3 * sign_b + 8];
+        tall = index[3 * sign_a + 8][b + 8];
+        total += near_x * popcount(flat ^ label[n]);
+        total += (corner - near_x) * popcount(tall ^ label[n]);
+      }
+    }
+  return total / ((double)count * bits);
 }
 
 #ifdef __cplusplus

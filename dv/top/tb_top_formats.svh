@@ -1,40 +1,85 @@
 // Formats on the acceptance channel
 
+import "DPI-C" function chandle tb_ber_new_shared(input chandle source);
+import "DPI-C" function real tb_ber_theory(input int format, input real esn0_db);
+
 localparam real ACCEPT_LINEWIDTH_HZ = 200.0e3;
 
-// Cold start limit, enough for several passes of the sequencer at P = 32
-localparam int FORMAT_LOCK_LIMIT = 60000;
+// Acquisition limit of the specification, 2,000,000 symbols from the release of rst_n
+localparam int FORMAT_LOCK_LIMIT = 2000000 / P;
 
-// Second channel with the same seed and settings, for the model's own bit record
-chandle twin_channel;
-chandle twin_ber;
-bit     twin_on = 1'b0;
-bit     twin_step = 1'b0;
-int     twin_freq_corr = 0;
+// Bank delay of S/2 centres the impulse response in the part of the overlap-save span that is
+// free of wrap-around. A bank at delay 0 wraps half of its response, which acts as noise.
+localparam int FORMAT_BANK_DELAY = S / 2;
 
-// Sample what the first channel sees at this edge
+// Bit errors of one symbol come together, so the spread of an error count is taken as that of
+// independent symbols, scaled to bits
+localparam real FORMAT_SIGMAS = 4.0;
+
+// Allowed loss against AWGN theory in dB
+real    format_allowance_db = 1.0;
+
+// Blocks of decision-directed operation after lock before scoring. The equalizer adapts once
+// per block whatever P is, and the QPSK error rate at P = 32 stops falling after about 4,000
+// blocks.
+localparam int FORMAT_SETTLE_BLOCKS = 4096;
+
+// Both streams are scored in one place against one sent record
+chandle rtl_score;
+chandle model_score;
+bit     score_on = 1'b0;
+
+// NCO delay seen while scoring, rounded to whole samples
+int     nco_delay_min = 0;
+int     nco_delay_max = 0;
+bit     nco_delay_seen = 1'b0;
+
+// RTL beat of this edge, taken before the DUT updates its outputs
+logic                 rtl_accept_q = 1'b0;
+logic                 rtl_held_q = 1'b0;
+logic                 sink_ready_q = 1'b0;
+logic [  W_TDATA-1:0] rtl_tdata_q;
+logic [  W_TUSER-1:0] rtl_tuser_q;
+
 always @(posedge clk) begin
-  twin_step      <= twin_on && channel_on;
-  twin_freq_corr <= int'($signed(synth_freq_corr));
+  rtl_accept_q <= compare_on && m_axis_tvalid && m_axis_tready;
+  rtl_held_q   <= prev_tvalid && !prev_tready;
+  sink_ready_q <= m_axis_tready;
+  rtl_tdata_q  <= m_axis_tdata;
+  rtl_tuser_q  <= m_axis_tuser;
 end
 
-// The model outputs of this edge are settled by the falling edge
+// Integer NCO delay of the model with its phase rounded in
+function automatic int model_nco_delay();
+  int values[PROBE_MAX];
+  int status, delay;
+  void'(msl_rx_model_probe(model, F_TIM_X + 2, values));
+  status = values[3];
+  delay = (status >> 16) & 'h3ff;
+  if (delay >= 512) delay -= 1024;
+  return delay + ((status & 'hffff) >= 'h8000 ? 1 : 0);
+endfunction
+
+// Score the RTL beat and the model beat of the last rising edge, both settled by now
 always @(negedge clk) begin
-  if (twin_on) begin
-    int xi[S], xq[S], yi[S], yq[S];
-    int tx_x[2*P], tx_y[2*P], bits_x[P], bits_y[P], info[P];
-    int clip_count;
-    real delay_samples;
+  if (score_on) begin
+    int tdata_words[TDATA_WORDS], tuser_words[TUSER_WORDS];
+    int delay;
 
-    // Count the model's beats against the transmitted bits
-    if (compare_on && exp_tvalid != 0) void'(tb_ber_rx(twin_ber, cycle, exp_tdata, exp_tuser));
-
-    // Record the block the first channel sent at this edge
-    if (twin_step) begin
-      msl_channel_next(twin_channel, twin_freq_corr, xi, xq, yi, yq, tx_x, tx_y, bits_x, bits_y,
-                       info, clip_count, delay_samples);
-      tb_ber_tx(twin_ber, cycle + 1, bits_x, bits_y, info);
+    // Score both streams the same way
+    if (rtl_accept_q) begin
+      tdata_words_of(rtl_tdata_q, tdata_words);
+      tuser_words_of(rtl_tuser_q, tuser_words);
+      void'(tb_ber_beat(rtl_score, cycle, int'(rtl_held_q), tdata_words, tuser_words));
     end
+    if (compare_on && exp_tvalid != 0 && sink_ready_q)
+      void'(tb_ber_beat(model_score, cycle, int'(rtl_held_q), exp_tdata, exp_tuser));
+
+    // Track the NCO delay
+    delay = model_nco_delay();
+    if (!nco_delay_seen || delay < nco_delay_min) nco_delay_min = delay;
+    if (!nco_delay_seen || delay > nco_delay_max) nco_delay_max = delay;
+    nco_delay_seen = 1'b1;
   end
 end
 
@@ -62,68 +107,139 @@ task automatic acceptance_channel(input chandle handle, input int format, input 
   channel_set(handle, "linewidth_hz", ACCEPT_LINEWIDTH_HZ);
 endtask
 
+// Es/N0 at which theory reaches a given BER, by bisection
+function automatic real theory_esn0(input int format, input real target);
+  real low = -5.0, high = 40.0, middle;
+  for (int k = 0; k < 40; k++) begin
+    middle = (low + high) / 2.0;
+    if (tb_ber_theory(format, middle) > target) low = middle;
+    else high = middle;
+  end
+  return (low + high) / 2.0;
+endfunction
+
+// Print the running error counts of both streams
+task automatic report_scores(input string label);
+  $display("[%0d] %s: RTL %0d errors in %0d bits, model %0d errors in %0d bits, %0d beats", cycle,
+           label, tb_ber_value(rtl_score, "errors"), tb_ber_value(rtl_score, "bits"),
+           tb_ber_value(model_score, "errors"), tb_ber_value(model_score, "bits"),
+           tb_ber_value(rtl_score, "beats"));
+endtask
+
 // One format from cold start, every boundary and LLR against the model, BER of both
 task automatic run_formats();
   string  name;
   int     format;
+  int     settle_blocks;
   real    esn0_db;
-  longint target, reported;
-  longint bits, errors, model_bits, model_errors;
-  int     latency_min, latency_max, latency_count;
-  int     model_latency_min, model_latency_max, model_latency_count;
+  longint release_cycle, lock_cycle, target, next_report;
+  longint bits, errors, unmatched, model_bits, model_errors, model_unmatched;
+  longint latency_min, latency_max, latency_count, first_min, first_max;
+  longint model_latency_min, model_latency_max;
   int     probe_total;
-  real    ber_rtl, ber_model;
+  int     delay_start;
+  real    ber_rtl, ber_model, theory, theory_limit, sigma_low, sigma_high, penalty_db;
+  int     bits_per_symbol;
   string  reason;
 
-  // Read the format and the noise level
+  // Read the format, the noise level and the scoring plan
   if (!$value$plusargs("format=%s", name)) name = "qpsk";
   if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = 10.0;
+  if (!$value$plusargs("settle_blocks=%d", settle_blocks)) settle_blocks = FORMAT_SETTLE_BLOCKS;
+  void'($value$plusargs("allowance=%f", format_allowance_db));
   format = format_code(name);
   if (format < 0) finish(1'b0, {"unknown format ", name});
   if (!FMT_SUPPORT[format]) finish(1'b0, {name, " is not supported by this build"});
-  $display("[%0d] format %s, Es/N0 %.1f dB, Wiener phase noise %.0f kHz, A = 96", cycle, name,
+  bits_per_symbol = format == 0 ? 2 : (format == 1 ? 4 : (format == 2 ? 5 : 6));
+  theory = tb_ber_theory(format, esn0_db);
+  theory_limit = tb_ber_theory(format, esn0_db - format_allowance_db);
+  $display("[%0d] format %s, Es/N0 %.2f dB, Wiener phase noise %.0f kHz, A = 96", cycle, name,
            esn0_db, ACCEPT_LINEWIDTH_HZ / 1.0e3);
+  $display("[%0d] AWGN theory BER %.3e, limit %.3e at %.2f dB less, %0d blocks to settle, %0d superframes to score",
+           cycle, theory, theory_limit, format_allowance_db, settle_blocks, superframes);
 
-  // Two identical channels, the second one only for the model's bit record
-  twin_channel = msl_channel_new(P, seed);
-  twin_ber = tb_ber_new(P);
-  if (twin_channel == null || twin_ber == null) finish(1'b0, "second channel unavailable");
+  // Counters that read the sent record of the main one
+  rtl_score = tb_ber_new_shared(ber);
+  model_score = tb_ber_new_shared(ber);
+  if (rtl_score == null || model_score == null) finish(1'b0, "bit counters unavailable");
   acceptance_channel(channel, format, esn0_db);
-  acceptance_channel(twin_channel, format, esn0_db);
-  twin_on = 1'b1;
 
   // Cold start through the sequencer
   channel_on = 1'b1;
   reset_all();
-  program_receiver(format);
-  wait_lock(FORMAT_LOCK_LIMIT);
+  release_cycle = cycle - 8;
+  program_receiver(format, 0.0, real'(FORMAT_BANK_DELAY));
+  wait_lock(FORMAT_LOCK_LIMIT - (cycle - release_cycle));
+  lock_cycle = cycle;
+  $display("[%0d] first LLR beat %0d symbols after reset release (limit 2,000,000)", cycle,
+           (lock_cycle - release_cycle) * P);
 
-  // Score superframes of payload
-  target = beats_checked + longint'(superframes) * BLOCKS_PER_SF;
-  reported = beats_checked;
+  // Let the equalizer and the carrier loop settle
+  target = beats_checked + longint'(settle_blocks);
+  next_report = beats_checked + BLOCKS_PER_SF;
   while (beats_checked < target) begin
     @(posedge clk);
-    if (beats_checked >= reported + BLOCKS_PER_SF) begin
-      reported = beats_checked;
-      $display("[%0d] %0d beats scored", cycle, beats_checked);
+    if (beats_checked >= next_report) begin
+      $display("[%0d] settling, %0d blocks since lock, %0d errors in %0d bits", cycle,
+               beats_checked, tb_ber_value(ber, "errors"), tb_ber_value(ber, "bits"));
+      next_report += BLOCKS_PER_SF;
     end
+    if (cycle - lock_cycle > longint'(settle_blocks) + 4 * BLOCKS_PER_SF)
+      finish(1'b0, $sformatf("only %0d beats in %0d cycles after lock", beats_checked,
+                             cycle - lock_cycle));
+  end
+
+  // Take the signal delay into the latency count, then score both streams
+  delay_start = model_nco_delay();
+  tb_ber_delay(ber, ING_SKEW + 1 + FORMAT_BANK_DELAY + delay_start);
+  $display("[%0d] scoring from here, NCO delay %0d samples", cycle, delay_start);
+  score_on = 1'b1;
+  target = longint'(superframes) * BLOCKS_PER_SF;
+  next_report = BLOCKS_PER_SF;
+  while (tb_ber_value(rtl_score, "beats") < target) begin
+    @(posedge clk);
+    if (tb_ber_value(rtl_score, "beats") >= next_report) begin
+      report_scores($sformatf("superframe %0d", next_report / BLOCKS_PER_SF));
+      next_report += BLOCKS_PER_SF;
+    end
+    if (cycle - lock_cycle > longint'(settle_blocks) + longint'(superframes + 8) * BLOCKS_PER_SF)
+      finish(1'b0, $sformatf("only %0d beats scored in %0d cycles after lock",
+                             tb_ber_value(rtl_score, "beats"), cycle - lock_cycle));
   end
   @(negedge clk);
+  score_on = 1'b0;
+  @(posedge clk);
 
   // Collect the results
-  tb_ber_report(ber, bits, errors, latency_min, latency_max, latency_count);
-  tb_ber_report(twin_ber, model_bits, model_errors, model_latency_min, model_latency_max,
-                model_latency_count);
+  bits = tb_ber_value(rtl_score, "bits");
+  errors = tb_ber_value(rtl_score, "errors");
+  unmatched = tb_ber_value(rtl_score, "unmatched");
+  latency_min = tb_ber_value(rtl_score, "latency_min");
+  latency_max = tb_ber_value(rtl_score, "latency_max");
+  latency_count = tb_ber_value(rtl_score, "latency_count");
+  first_min = tb_ber_value(rtl_score, "first_min");
+  first_max = tb_ber_value(rtl_score, "first_max");
+  model_bits = tb_ber_value(model_score, "bits");
+  model_errors = tb_ber_value(model_score, "errors");
+  model_unmatched = tb_ber_value(model_score, "unmatched");
+  model_latency_min = tb_ber_value(model_score, "latency_min");
+  model_latency_max = tb_ber_value(model_score, "latency_max");
   probe_total = 0;
   for (int f = 0; f < FIELDS; f++) probe_total += probe_count[f];
   ber_rtl = bits > 0 ? real'(errors) / real'(bits) : 0.0;
   ber_model = model_bits > 0 ? real'(model_errors) / real'(model_bits) : 0.0;
+  sigma_low = FORMAT_SIGMAS * $sqrt(theory * bits_per_symbol / real'(bits > 0 ? bits : 1));
+  sigma_high = FORMAT_SIGMAS * $sqrt(theory_limit * bits_per_symbol / real'(bits > 0 ? bits : 1));
+  penalty_db = errors > 0 ? esn0_db - theory_esn0(format, ber_rtl) : 0.0;
   $display("[%0d] %0d beats, %0d output mismatches, %0d APB mismatches, %0d unit boundary mismatches",
            cycle, beats, mismatches, apb_mismatches, probe_total);
   $display("[%0d] RTL BER %.3e (%0d errors in %0d bits), model BER %.3e (%0d errors in %0d bits)",
            cycle, ber_rtl, errors, bits, ber_model, model_errors, model_bits);
-  $display("[%0d] ADC-to-LLR latency %0d to %0d cycles over %0d superframes", cycle, latency_min,
-           latency_max, latency_count);
+  $display("[%0d] theory %.3e, accepted %.3e to %.3e, loss against theory %.2f dB", cycle, theory,
+           theory - sigma_low, theory_limit + sigma_high, penalty_db);
+  $display("[%0d] ADC-to-LLR latency %0d to %0d cycles over %0d blocks (specified %0d), %0d to %0d from the first symbol, NCO delay %0d to %0d",
+           cycle, latency_min, latency_max, latency_count, spec_latency, first_min, first_max,
+           nco_delay_min, nco_delay_max);
 
   // Judge
   reason = "";
@@ -132,13 +248,28 @@ task automatic run_formats();
   else if (probe_total != 0) reason = $sformatf("%0d unit boundary mismatches against the model", probe_total);
   else if (apb_errors != 0) reason = $sformatf("%0d APB transfers refused", apb_errors);
   else if (bits == 0 || model_bits == 0) reason = "no payload bits scored";
+  else if (unmatched != 0 || model_unmatched != 0)
+    reason = $sformatf("%0d RTL and %0d model blocks match no sent superframe", unmatched,
+                       model_unmatched);
   else if (bits != model_bits || errors != model_errors)
     reason = $sformatf("RTL has %0d errors in %0d bits, model %0d in %0d", errors, bits,
                        model_errors, model_bits);
+  else if (ber_rtl < theory - sigma_low)
+    reason = $sformatf("BER %.3e below AWGN theory %.3e", ber_rtl, theory);
+  else if (ber_rtl > theory_limit + sigma_high)
+    reason = $sformatf("BER %.3e above %.3e, theory %.2f dB lower", ber_rtl,
+                       theory_limit + sigma_high, format_allowance_db);
   else if (latency_count == 0) reason = "latency not measured";
-  else if (latency_min != latency_max) reason = $sformatf("latency varies from %0d to %0d", latency_min, latency_max);
-  else if (latency_min != spec_latency && latency_min != spec_latency + 1)
-    reason = $sformatf("latency %0d cycles, specified %0d (or one more)", latency_min, spec_latency);
+  else if (nco_delay_min != nco_delay_max)
+    reason = $sformatf("NCO delay moved from %0d to %0d samples while scoring", nco_delay_min,
+                       nco_delay_max);
+  else if (latency_min != latency_max || first_min != first_max)
+    reason = $sformatf("latency varies from %0d to %0d cycles", latency_min, latency_max);
+  else if (model_latency_min != latency_min || model_latency_max != latency_max)
+    reason = $sformatf("model latency %0d, RTL %0d", model_latency_min, latency_min);
+  else if (latency_max > 600) reason = $sformatf("latency %0d cycles above 600", latency_max);
+  else if (latency_min != spec_latency)
+    reason = $sformatf("latency %0d cycles, specified %0d", latency_min, spec_latency);
   else if (input_stalls != 0) reason = $sformatf("%0d cycles without ADC samples", input_stalls);
   else if (missing_blocks != 0 || bubbles != 0)
     reason = $sformatf("%0d blocks missing and %0d bubbles in the stream", missing_blocks, bubbles);

@@ -29,7 +29,8 @@ task automatic reset_all();
 endtask
 
 // Flat dispersion bank, gains, labels and short sequencer steps, then apply and start
-task automatic program_receiver(input int format);
+task automatic program_receiver(input int format, input real bank_cd = 0.0,
+                                input real bank_delay = 0.0);
   int coef[NFFT];
   int value;
   int timing_dwell;
@@ -41,9 +42,9 @@ task automatic program_receiver(input int format);
     $display("[%0d] ID reads %h", cycle, value);
   end
 
-  // Dispersion bank 0 without dispersion
+  // Dispersion bank 0, flat unless a dispersion is given
   $display("[%0d] writing dispersion bank 0", cycle);
-  msl_channel_cd_bank_dpi(P, 0.0, 1550.0, 0.0, coef);
+  msl_channel_cd_bank_dpi(P, bank_cd, 1550.0, bank_delay, coef);
   apb_write(tb_reg("CD_ADDR"), 0);
   for (int k = 0; k < NFFT; k++) apb_write(tb_reg("CD_DATA"), coef[k]);
 
