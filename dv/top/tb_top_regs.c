@@ -1,8 +1,10 @@
 /* Top-level register map helpers */
 #include <math.h>
 #include <stdint.h>
+#include <stdlib.h>
 #include <string.h>
 
+#include "msl_channel.h"
 #include "msl_regs.h"
 
 /* Access kinds as the register map gives them */
@@ -126,6 +128,7 @@ static const struct {
     {"STEP_MASK", MSL_SEQ_STATUS_STEP_MASK},
     {"STEP_CMA", MSL_STEP_CMA},
     {"STEP_FRAME", MSL_STEP_FRAME},
+    {"STEP_ALIGN", MSL_STEP_ALIGN},
     {"STEP_LOCKED", MSL_STEP_LOCKED},
     {"CD_BANK_MASK", MSL_CD_ADDR_BANK_MASK},
     {"CD_ADDR_MASK", MSL_CD_ADDR_ADDR_MASK},
@@ -188,6 +191,89 @@ double tb_evm_snr_db(int ref_lo, int ref_hi, int err_lo, int err_hi) {
   double ref = (double)(uint32_t)ref_lo + 4294967296.0 * (double)((uint32_t)ref_hi & MSL_MON_EVM_HI_MASK);
   double err = (double)(uint32_t)err_lo + 4294967296.0 * (double)((uint32_t)err_hi & MSL_MON_EVM_HI_MASK);
   if (ref <= 0.0 || err <= 0.0) return -1000.0;
+  return 10.0 * log10(ref / err);
+}
+
+/* Nearest grid point of one received value, in odd grid coordinates */
+static void decide(int format, double re, double im, int *n_re, int *n_im) {
+  static const int largest[4] = {1, 3, 5, 7};
+  int m = largest[format & 3];
+  int a = 2 * (int)floor(re / 2.0) + 1;
+  int b = 2 * (int)floor(im / 2.0) + 1;
+  if (a > m) a = m;
+  if (a < -m) a = -m;
+  if (b > m) b = m;
+  if (b < -m) b = -m;
+
+  /* Move a missing 32QAM corner to the nearer point */
+  if ((format & 3) == MSL_FMT_QAM32 && abs(a) == 5 && abs(b) == 5) {
+    if (fabs(re) >= fabs(im)) b = b > 0 ? 3 : -3;
+    else a = a > 0 ? 3 : -3;
+  }
+  *n_re = a;
+  *n_im = b;
+}
+
+/* Reference and error power of decisions on one point in AWGN, integrated on a grid */
+static void point_powers(int format, double s_re, double s_im, double sigma, double *ref,
+                         double *err) {
+  enum { HALF = 224 };
+  double step = 7.0 * sigma / HALF, weight[2 * HALF + 1], total = 0.0;
+  int i, j;
+  for (i = 0; i <= 2 * HALF; i++) {
+    double x = (i - HALF) * step;
+    weight[i] = exp(-x * x / (2.0 * sigma * sigma));
+    total += weight[i];
+  }
+  *ref = 0.0;
+  *err = 0.0;
+  for (i = 0; i <= 2 * HALF; i++) {
+    for (j = 0; j <= 2 * HALF; j++) {
+      double w = weight[i] * weight[j] / (total * total);
+      double re = s_re + (i - HALF) * step, im = s_im + (j - HALF) * step;
+      int n_re, n_im;
+      decide(format, re, im, &n_re, &n_im);
+      *ref += w * (double)(n_re * n_re + n_im * n_im);
+      *err += w * ((re - n_re) * (re - n_re) + (im - n_im) * (im - n_im));
+    }
+  }
+}
+
+/* SNR in dB that an ideal receiver reports as REF over ERR on an AWGN channel. The first
+   `lanes` lanes of every block are summed, and the sync and pilot symbols among them sit at
+   the pilot level, so they are weighted by their share of those lanes in a superframe. */
+double tb_evm_ideal_snr_db(int format, int p, int lanes, double esn0_db) {
+  int ci[64], cq[64], n = msl_channel_points(format, ci, cq), k, lane, block;
+  int level = msl_channel_pilot_level(format), frame = 0, total = 0;
+  double energy = 0.0, sigma, ref = 0.0, err = 0.0, frame_ref = 0.0, frame_err = 0.0, share;
+  for (k = 0; k < n; k++) energy += (double)(ci[k] * ci[k] + cq[k] * cq[k]) / n;
+  sigma = sqrt(energy / (2.0 * pow(10.0, esn0_db / 10.0)));
+
+  /* Payload points, equally likely */
+  for (k = 0; k < n; k++) {
+    double r, e;
+    point_powers(format, ci[k], cq[k], sigma, &r, &e);
+    ref += r / n;
+    err += e / n;
+  }
+
+  /* Frame symbols, the four pilot-level corners */
+  for (k = 0; k < 4; k++) {
+    double r, e;
+    point_powers(format, (k & 1) ? -level : level, (k & 2) ? -level : level, sigma, &r, &e);
+    frame_ref += r / 4.0;
+    frame_err += e / 4.0;
+  }
+  for (block = 0; block < MSL_SF_LEN / p; block++) {
+    for (lane = 0; lane < lanes; lane++) {
+      int pos = block * p + lane;
+      if (pos < MSL_SYNC_LEN || pos % MSL_SUB_LEN == 0) frame++;
+      total++;
+    }
+  }
+  share = (double)frame / total;
+  ref = (1.0 - share) * ref + share * frame_ref;
+  err = (1.0 - share) * err + share * frame_err;
   return 10.0 * log10(ref / err);
 }
 

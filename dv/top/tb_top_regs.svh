@@ -12,6 +12,8 @@ import "DPI-C" function int tb_map_find(input int offset);
 import "DPI-C" function int tb_map_const(input string name);
 import "DPI-C" function real tb_evm_snr_db(input int ref_lo, input int ref_hi, input int err_lo,
                                            input int err_hi);
+import "DPI-C" function real tb_evm_ideal_snr_db(input int format, input int p, input int lanes,
+                                                 input real esn0_db);
 
 localparam int MAP_RW = 0;
 localparam int MAP_RO = 1;
@@ -19,21 +21,29 @@ localparam int MAP_COMMAND = 3;
 localparam int MAP_LIVE = 32'hFFFF_FFFF;
 localparam int DP_BIDX = BLOCKS_PER_SF / 2;
 localparam int EQ_TAP_COUNT = 4 * EQ_TAPS;
-localparam int FORMATS = FMT_SUPPORT[3] ? 4 : 3;
-localparam int EVM_INTERVAL = 1024;
-localparam real SNR_TOLERANCE_DB = 1.0;
+localparam int EVM_INTERVAL = 512;
+localparam int SETTLE_CYCLES = 512;
+localparam int FLUSH_CYCLES = 400;
+localparam int PILOT_ERROR_EVERY = 8;
+localparam int ALIGN_TIMEOUT = 200;
+
+// The 0.3 dB accuracy budget of the fixed-point receiver plus the 3-sigma spread of an error
+// sum over 16 x EVM_INTERVAL symbols (0.14 dB), rounded up
+localparam real SNR_TOLERANCE_DB = 0.5;
 
 // Results of the register and monitor flows
 int     check_failures = 0;
 longint last_key = 0;
+int     apb_mismatches_seen = 0;
+int     model_rdata = 0;
+
+// Print irq and the model's irq as they change
+bit     irq_trace = 1'b0;
 
 // Reset input released in the setup cycle of the next timed transfer (1 rst_n, 2 apb_rst_n)
 int     release_at_setup = 0;
 
-// ADC stimulus overrides, applied at the falling edge
-int     sat_blocks_left[4] = '{0, 0, 0, 0};
-int     valid_drop_left = 0;
-bit     rotate_quarter = 1'b0;
+// One-symbol delay of the ADC lanes, applied at the falling edge
 bit     shift_symbol = 1'b0;
 longint sat_driven[4] = '{0, 0, 0, 0};
 logic [W_ADC_BUS-1:0] shift_prev[4];
@@ -44,8 +54,15 @@ longint pilot_err_sum[$];
 longint pilot_cnt_sum[$];
 longint slip_sum[$];
 
+// The model's probes give the port values of the cycle before the last rising edge, which
+// the totals rely on
+longint probe_lag_errors = 0;
+logic   frame_valid_before = 1'b0;
+int     frame_errors_before = 0;
+
 // EVM outputs of the model's CPR, four words per valid block
 longint evm_history[$];
+longint evm_cycles[$];
 
 // Reset port rule, checked in the flows that reset one group alone
 bit     reset_port_check = 1'b0;
@@ -116,6 +133,10 @@ task automatic apb_timed(input longint at, input bit write, input int addr, inpu
   psel = 1'b0;
   penable = 1'b0;
   pwrite = 1'b0;
+  if (apb_mismatches != apb_mismatches_seen)
+    $display("[%0d] the APB mismatch above was a %s of %h set up in cycle %0d", cycle,
+             write ? "write" : "read", addr, last_key);
+  apb_mismatches_seen = apb_mismatches;
 endtask
 
 // Transfers with an expected outcome
@@ -147,7 +168,7 @@ function automatic int refuse_code(input int status);
   return (status & map_value("STATUS_REFUSE_MASK")) >> map_value("STATUS_REFUSE_SHIFT");
 endfunction
 
-// ADC overrides: saturation bursts, loss of signal, a quarter turn and a one-symbol delay
+// Delay the lanes by one symbol when asked, and count the blocks with a full-scale code
 always @(negedge clk) begin
   if (channel_on) begin
     logic [W_ADC_BUS-1:0] lane[4];
@@ -155,21 +176,6 @@ always @(negedge clk) begin
     lane[1] = adc_xq;
     lane[2] = adc_yi;
     lane[3] = adc_yq;
-
-    // Turn both polarizations by a quarter, (I, Q) to (-Q, I)
-    if (rotate_quarter) begin
-      logic [W_ADC_BUS-1:0] turned[4];
-      for (int k = 0; k < S; k++) begin
-        for (int pol = 0; pol < 2; pol++) begin
-          int i_value, q_value;
-          i_value = $signed(lane[2*pol][k*W_ADC+:W_ADC]);
-          q_value = $signed(lane[2*pol+1][k*W_ADC+:W_ADC]);
-          turned[2*pol][k*W_ADC+:W_ADC] = W_ADC'(q_value == -128 ? 127 : -q_value);
-          turned[2*pol+1][k*W_ADC+:W_ADC] = W_ADC'(i_value);
-        end
-      end
-      lane = turned;
-    end
 
     // Delay every lane by two samples
     for (int l = 0; l < 4; l++) begin
@@ -179,22 +185,10 @@ always @(negedge clk) begin
       if (shift_symbol) lane[l] = delayed;
     end
 
-    // Full-scale codes on one sample of a lane
-    for (int l = 0; l < 4; l++) begin
-      if (sat_blocks_left[l] > 0) begin
-        lane[l][3*W_ADC+:W_ADC] = (l % 2) ? 8'sd127 : -8'sd128;
-        sat_blocks_left[l]--;
-      end
-    end
-
     adc_xi = lane[0];
     adc_xq = lane[1];
     adc_yi = lane[2];
     adc_yq = lane[3];
-    if (valid_drop_left > 0) begin
-      adc_valid = 1'b0;
-      valid_drop_left--;
-    end
 
     // Count the blocks with a full-scale code that the receiver will see
     if (adc_valid && rst_n) begin
@@ -222,15 +216,42 @@ always @(negedge clk) begin
     last_cnt = pilot_cnt_sum.size() > 0 ? pilot_cnt_sum[$] : 0;
     last_slip = slip_sum.size() > 0 ? slip_sum[$] : 0;
     void'(msl_rx_model_probe(model, F_FRM_X + 2, values));
+    if (!history_unknown && (values[11] != int'(frame_valid_before) ||
+                             values[10] != frame_errors_before))
+      probe_lag_errors++;
+    frame_valid_before = u_dut.frm_pilot_valid;
+    frame_errors_before = int'(u_dut.frm_pilot_err);
     pilot_err_sum.push_back(last_err + (values[11] != 0 ? longint'(values[10]) : 0));
     pilot_cnt_sum.push_back(last_cnt + (values[11] != 0 ? 1 : 0));
     slip_sum.push_back(last_slip + longint'(values[7]));
     void'(msl_rx_model_probe(model, F_CPR_EVM, values));
     if (values[0] != 0) begin
       for (int k = 0; k < 4; k++) evm_history.push_back(longint'(unsigned'(values[1+k])));
-      while (evm_history.size() > 16 * EVM_INTERVAL) void'(evm_history.pop_front());
+      evm_cycles.push_back(cycle - 1);
+      while (evm_cycles.size() > 4 * EVM_INTERVAL) begin
+        void'(evm_cycles.pop_front());
+        repeat (4) void'(evm_history.pop_front());
+      end
     end
   end
+end
+
+// Response data of the model for the last completed transfer
+always @(negedge clk) begin
+  static logic pready_before = 1'b0;
+  if (pready_before) model_rdata = exp_prdata;
+  pready_before = pready;
+end
+
+// Trace irq against the model while asked
+always @(negedge clk) begin
+  static logic irq_before = 1'b0;
+  static int exp_before = 0;
+  if (irq_trace && (irq !== irq_before || exp_irq != exp_before))
+    $display("[%0d] irq %0d in this cycle, model irq %0d in the cycle before", cycle, irq,
+             exp_irq);
+  irq_before = irq;
+  exp_before = exp_irq;
 end
 
 // Drop the totals of cycles before base
@@ -378,9 +399,12 @@ task automatic map_sweep();
     expect_that(err, $sformatf("misaligned write at %0d accepted", k));
   end
   read_expect(map_offset_of("CFG_DMP_SCALE"), 0, "CFG_DMP_SCALE after misaligned writes");
+  // Take the words next to a mapped register and one word in 16 elsewhere, because the unit
+  // testbench already covers every unmapped word
   for (int offset = 0; offset < (1 << W_PADDR); offset += 4) begin
-    int index = tb_map_find(offset);
-    if (index >= 0) continue;
+    if (tb_map_find(offset) >= 0) continue;
+    if (tb_map_find(offset - 4) < 0 && tb_map_find(offset + 4) < 0 && offset % 64 != 32)
+      continue;
     apb_timed(-1, 1'b0, offset, 0, 4'h0, rdata, err);
     expect_that(err && rdata == 0, $sformatf("unmapped read at %h served with %h", offset, rdata));
     apb_timed(-1, 1'b1, offset, -1, 4'hf, rdata, err);
@@ -586,7 +610,11 @@ task automatic irq_cases();
   expect_that(!irq, "irq high with nothing enabled");
   write_expect(map_offset_of("IRQ_ENABLE"), refused, 1'b0, "IRQ_ENABLE");
   timer_position(key, position);
+  irq_trace = 1'b1;
   write_expect(map_offset_of("COMMIT_SF"), int'(position / BLOCKS_PER_SF), 1'b1, "refused arm");
+  $display("[%0d] refused arm set up in cycle %0d", cycle, last_key);
+  repeat (4) @(posedge clk);
+  irq_trace = 1'b0;
   read_value(map_offset_of("IRQ_STATUS"), status);
   expect_that((status & refused) != 0, "refused arm did not set COMMIT_REFUSED");
   expect_that(irq, "irq low with COMMIT_REFUSED set and enabled");
@@ -682,6 +710,9 @@ function automatic string flow_reason();
   for (int f = 0; f < FIELDS; f++) probe_total += probe_count[f];
   $display("[%0d] %0d failed checks, %0d output mismatches, %0d APB mismatches, %0d unit boundary mismatches, %0d refused transfers",
            cycle, check_failures, mismatches, apb_mismatches, probe_total, apb_errors);
+  if (probe_lag_errors != 0)
+    return $sformatf("model probes out of step with the frame ports in %0d cycles",
+                     probe_lag_errors);
   if (check_failures != 0) return $sformatf("%0d failed checks", check_failures);
   if (mismatches != 0) return $sformatf("%0d output mismatches against the model", mismatches);
   if (apb_mismatches != 0) return $sformatf("%0d APB mismatches against the model", apb_mismatches);
@@ -722,98 +753,146 @@ task automatic counter_expect(input string name, input longint expected);
                                                                  name, value, expected));
 endtask
 
-// Counter against the model's frame events between the clear and this read
+// Counter against the model's frame events between the clear and this read. The clear acts at
+// the end of its access cycle and a read samples in its access cycle, so port events from
+// two cycles after the clear setup to the read setup are counted. Totals lag the ports by a
+// cycle.
 task automatic counter_window(input string name, ref longint sums[$], input longint clear_key);
   int value;
   longint expected;
   read_value(map_offset_of(name), value);
-  expected = events_between(sums, clear_key + 1, last_key - 1);
-  $display("[%0d] %s reads %0d, the model's frame unit gives %0d", cycle, name, value, expected);
+  expected = events_between(sums, clear_key + 3, last_key + 1);
+  $display("[%0d] %s reads %0d, the model's frame unit gives %0d (ports from cycle %0d to %0d)",
+           cycle, name, value, expected, clear_key + 2, last_key);
   expect_that(expected >= 0 && longint'(unsigned'(value)) == expected,
               $sformatf("%s reads %0d, %0d expected", name, value, expected));
 endtask
 
-// Wait for a sequencer step, polling SEQ_STATUS
-task automatic wait_step(input int step, input longint limit);
+// Poll SEQ_STATUS until the step is reached, or left when leave is set
+task automatic wait_step(input int step, input bit leave, input longint limit, input string what);
   int status;
   longint start = cycle;
-  do begin
-    repeat (16) @(posedge clk);
+  forever begin
     read_value(map_offset_of("SEQ_STATUS"), status);
+    if (((status & map_value("STEP_MASK")) == step) != leave) return;
     if (cycle - start > limit) begin
-      expect_that(1'b0, $sformatf("step %0d not reached within %0d cycles", step, limit));
+      expect_that(1'b0, $sformatf("%s: step %0d not %s within %0d cycles", what, step,
+                                  leave ? "left" : "reached", limit));
       return;
     end
-  end while ((status & map_value("STEP_MASK")) != step);
+    repeat (8) @(posedge clk);
+  end
 endtask
 
-// Events of a clean QPSK run against every event counter
+function automatic real channel_value(input string name);
+  return msl_channel_get_param(channel, name);
+endfunction
+
+task automatic channel_change(input string name, input real value);
+  if (msl_channel_set_param(channel, name, value) != 0)
+    finish(1'b0, {"channel generator has no setting ", name});
+endtask
+
+// Channel events while locked, then an alignment step, a loss of frame and a timeout
 task automatic counter_cases();
   longint clear_key;
   longint sat_base[4];
-  int status;
+  real pilot_base, injected, slips_base;
+  int status, burst_blocks;
+
   $display("[%0d] counter cases", cycle);
+  write_expect(map_offset_of("IRQ_STATUS"), map_value("IRQ_ALL"), 1'b0, "IRQ_STATUS clear");
   write_expect(map_offset_of("CMD"), map_value("CMD_CNT_CLEAR"), 1'b0, "CNT_CLEAR");
   clear_key = last_key;
   events_from(clear_key);
   sat_base = sat_driven;
-  write_expect(map_offset_of("IRQ_STATUS"), map_value("IRQ_ALL"), 1'b0, "IRQ_STATUS clear");
   repeat (64) @(posedge clk);
 
-  // Three stall cycles drop three blocks
+  // Invert every 8th pilot of both polarizations for two superframes
+  pilot_base = channel_value("pilot_errors_x") + channel_value("pilot_errors_y");
+  channel_change("pilot_error_pols", 3.0);
+  channel_change("pilot_error_every", real'(PILOT_ERROR_EVERY));
+  repeat (2 * BLOCKS_PER_SF) @(posedge clk);
+  channel_change("pilot_error_every", 0.0);
+  injected = channel_value("pilot_errors_x") + channel_value("pilot_errors_y") - pilot_base;
+  $display("[%0d] channel inverted %0d pilots", cycle, longint'(injected));
+  expect_that(injected > 0, "channel inverted no pilot");
+  repeat (FLUSH_CYCLES) @(posedge clk);
+  counter_expect("MON_PILOT_ERR", longint'(injected));
+  counter_window("MON_PILOT_ERR", pilot_err_sum, clear_key);
+  counter_window("MON_PILOT_CNT", pilot_cnt_sum, clear_key);
+
+  // Hold TREADY low for three cycles
   $display("[%0d] TREADY low for 3 cycles", cycle);
   stall_left = 3;
   repeat (64) @(posedge clk);
 
-  // Saturation bursts on lanes XI and YQ
-  $display("[%0d] full-scale bursts on XI and YQ", cycle);
-  sat_blocks_left[0] = 4;
-  sat_blocks_left[3] = 2;
-  repeat (128) @(posedge clk);
+  // Raise the ADC gain threefold for two blocks
+  burst_blocks = 2;
+  $display("[%0d] saturation burst of %0d blocks", cycle, burst_blocks);
+  channel_change("burst_gain", 3.0);
+  channel_change("burst_blocks", real'(burst_blocks));
+  channel_change("burst_block", channel_value("adc_block") + 4.0);
+  repeat (64) @(posedge clk);
+  for (int lane = 0; lane < 4; lane++)
+    expect_that(sat_driven[lane] - sat_base[lane] == burst_blocks,
+                $sformatf("lane %0d saturated in %0d blocks, the burst has %0d", lane,
+                          sat_driven[lane] - sat_base[lane], burst_blocks));
 
-  // A quarter turn of the carrier is one slip on each polarization
-  $display("[%0d] quarter turn of both polarizations", cycle);
-  rotate_quarter = 1'b1;
-  repeat (2 * BLOCKS_PER_SF) @(posedge clk);
+  // Step the carrier of both polarizations by a quarter turn
+  $display("[%0d] quarter-turn slip of both polarizations", cycle);
+  slips_base = channel_value("slips_sent");
+  channel_change("slip_pols", 3.0);
+  channel_change("slip_at", channel_value("tx_symbol") + real'(4 * P + 7));
+  channel_change("slip_turn", 1.0);
+  repeat (2 * BLOCKS_PER_SF + FLUSH_CYCLES) @(posedge clk);
+  expect_that(channel_value("slips_sent") - slips_base == 1.0, "channel sent no slip");
   counter_expect("MON_SLIP", 2);
   counter_window("MON_SLIP", slip_sum, clear_key);
   read_value(map_offset_of("SEQ_STATUS"), status);
-  expect_that((status & map_value("STEP_MASK")) == LOCKED_STEP, "lock lost at the quarter turn");
+  expect_that((status & map_value("STEP_MASK")) == LOCKED_STEP, "lock lost at the slip");
 
-  // Loss of signal, then one frame-step timeout while the channel sends no frame
-  $display("[%0d] one block without adc_valid and no frame", cycle);
-  void'(msl_channel_set_param(channel, "frame_on", 0.0));
-  valid_drop_left = 1;
-  wait_step(map_value("STEP_FRAME"), 200000);
-  wait_step(map_value("STEP_CMA"), 20 * BLOCKS_PER_SF + 4000);
-  $display("[%0d] frame step timed out, frame back on", cycle);
-  void'(msl_channel_set_param(channel, "frame_on", 1.0));
-  tb_ber_restart(ber);
-  wait_lock(400000);
-
-  // A one-symbol timing slip is one alignment step and one relock
+  // Delay every lane by one symbol, which the alignment monitor takes back in one step
   $display("[%0d] delay of one symbol", cycle);
   shift_symbol = 1'b1;
+  wait_step(LOCKED_STEP, 1'b1, 2 * BLOCKS_PER_SF + 2000, "alignment step");
+  wait_lock(400000);
+  tb_ber_restart(ber);
+
+  // Lose the frame, and let the first alignment after it time out
+  $display("[%0d] frame off", cycle);
+  channel_change("frame_on", 0.0);
+  wait_step(LOCKED_STEP, 1'b1, 8 * BLOCKS_PER_SF + 2000, "loss of frame");
+  write_expect(map_offset_of("SEQ_STEP1") + 4 * (map_value("STEP_ALIGN") - 1), 2 << 16, 1'b0,
+               "short ALIGN timeout");
+  channel_change("frame_on", 1.0);
+  $display("[%0d] frame on, ALIGN times out after 2 cycles", cycle);
   begin
+    int timeouts;
     longint start = cycle;
     do begin
-      repeat (16) @(posedge clk);
-      read_value(map_offset_of("SEQ_STATUS"), status);
-    end while ((status & map_value("STEP_MASK")) == LOCKED_STEP &&
-               cycle - start < 8 * BLOCKS_PER_SF + 2000);
+      read_value(map_offset_of("MON_TIMEOUT"), timeouts);
+      if (cycle - start > 8 * BLOCKS_PER_SF + 2000) begin
+        expect_that(1'b0, "ALIGN never timed out");
+        break;
+      end
+    end while (timeouts == 0);
   end
+  write_expect(map_offset_of("SEQ_STEP1") + 4 * (map_value("STEP_ALIGN") - 1),
+               ALIGN_TIMEOUT << 16, 1'b0, "ALIGN timeout");
   wait_lock(400000);
-  repeat (2 * BLOCKS_PER_SF) @(posedge clk);
+  tb_ber_restart(ber);
+  repeat (FLUSH_CYCLES) @(posedge clk);
 
   // Every counter against the run
   counter_expect("MON_DROP", 3);
   for (int lane = 0; lane < 4; lane++)
     counter_expect($sformatf("MON_SAT%0d", lane), sat_driven[lane] - sat_base[lane]);
-  expect_that(sat_driven[0] - sat_base[0] == 4 && sat_driven[3] - sat_base[3] == 2,
-              "saturation outside the bursts");
   counter_expect("MON_LOCK_LOSS", 1);
   counter_expect("MON_TIMEOUT", 1);
   counter_expect("MON_ALIGN", 1);
+
+  // The relock after the alignment step is the first entry into LOCKED since the clear
   counter_expect("MON_RELOCK", 1);
   counter_window("MON_SLIP", slip_sum, clear_key);
   counter_window("MON_PILOT_ERR", pilot_err_sum, clear_key);
@@ -826,12 +905,13 @@ task automatic counter_cases();
               $sformatf("IRQ_STATUS %h misses an event of the run", status));
 endtask
 
-// Whether some run of EVM_INTERVAL consecutive valid blocks of the model sums to the readout
-function automatic bit evm_window_found(input longint sums[4]);
+// First valid block of the model whose EVM sums make up the readout, -1 when none does. The
+// interval restarted by a write set up in cycle key starts with the CPR outputs of cycle
+// key + 2, so that block is the one expected.
+function automatic int evm_window_start(input longint sums[4]);
   longint total[4];
-  int blocks = evm_history.size() / 4;
+  int blocks = evm_cycles.size();
   bit same;
-  if (blocks < EVM_INTERVAL) return 1'b0;
   for (int k = 0; k < 4; k++) total[k] = 0;
   for (int last = 0; last < blocks; last++) begin
     for (int k = 0; k < 4; k++) begin
@@ -840,85 +920,123 @@ function automatic bit evm_window_found(input longint sums[4]);
     end
     same = last >= EVM_INTERVAL - 1;
     for (int k = 0; k < 4; k++) if (total[k] != sums[k]) same = 1'b0;
-    if (same) return 1'b1;
+    if (same) return last - EVM_INTERVAL + 1;
   end
-  return 1'b0;
+  return -1;
+endfunction
+
+function automatic int evm_expected_start(input longint key);
+  foreach (evm_cycles[i]) if (evm_cycles[i] >= key + 2) return i;
+  return -1;
 endfunction
 
 // One consistent set of EVM sums, as software reads them
-task automatic read_evm(output longint sums[4], output int words[8]);
-  int count_before, count_after;
+task automatic read_evm(output longint sums[4], output int words[8], output longint model_sums[4]);
+  int count_before, count_after, model_words[8];
   do begin
     read_value(map_offset_of("MON_EVM_COUNT"), count_before);
-    for (int k = 0; k < 8; k++) read_value(map_offset_of("MON_EVM_ERR_X_LO") + 4 * k, words[k]);
+    for (int k = 0; k < 8; k++) begin
+      read_value(map_offset_of("MON_EVM_ERR_X_LO") + 4 * k, words[k]);
+      model_words[k] = model_rdata;
+    end
     read_value(map_offset_of("MON_EVM_COUNT"), count_after);
   end while (count_before != count_after);
-  for (int k = 0; k < 4; k++)
+  for (int k = 0; k < 4; k++) begin
     sums[k] = longint'(unsigned'(words[2*k])) |
         (longint'(words[2*k+1] & map_value("EVM_HI_MASK")) << 32);
+    model_sums[k] = longint'(unsigned'(model_words[2*k])) |
+        (longint'(model_words[2*k+1] & map_value("EVM_HI_MASK")) << 32);
+  end
 endtask
 
-// SNR from the EVM sums at three channel SNRs per format
+// EVM SNR of one interval at one channel Es/N0
 task automatic snr_point(input int format, input real esn0_db);
-  longint sums[4], clear_key;
-  int words[8], count;
-  real snr_x, snr_y;
-  longint start;
+  longint sums[4], model_sums[4], clear_key, restart_key, start;
+  int words[8], count, first, expected_first, model_first;
+  real snr_x, snr_y, ideal;
 
-  void'(msl_channel_set_param(channel, "awgn_on", 1.0));
-  void'(msl_channel_set_param(channel, "esn0_db", esn0_db));
-  repeat (4 * BLOCKS_PER_SF) @(posedge clk);
+  channel_change("esn0_db", esn0_db);
+  repeat (SETTLE_CYCLES) @(posedge clk);
 
   // Restart the interval and the pilot counters together
   write_expect(map_offset_of("CMD"), map_value("CMD_CNT_CLEAR"), 1'b0, "CNT_CLEAR");
   clear_key = last_key;
   events_from(clear_key);
   evm_history.delete();
+  evm_cycles.delete();
   write_expect(map_offset_of("MON_INTERVAL"), EVM_INTERVAL, 1'b0, "MON_INTERVAL");
+  restart_key = last_key;
   start = cycle;
   do begin
-    repeat (64) @(posedge clk);
+    repeat (32) @(posedge clk);
     read_value(map_offset_of("MON_EVM_COUNT"), count);
-    if (cycle - start > 4 * EVM_INTERVAL + 4000) begin
+    if (cycle - start > 2 * EVM_INTERVAL + 2000) begin
       expect_that(1'b0, "no EVM interval completed");
       return;
     end
   end while (count == 0);
-  read_evm(sums, words);
-  expect_that(evm_window_found(sums),
-              "EVM sums are not the sum of one interval of the model's CPR outputs");
+  read_evm(sums, words, model_sums);
+  first = evm_window_start(sums);
+  expected_first = evm_expected_start(restart_key);
+  model_first = evm_window_start(model_sums);
+  $display("[%0d] EVM interval restarted in cycle %0d starts with the CPR outputs of cycle %0d, %0d in the model, %0d expected",
+           cycle, restart_key + 2, first >= 0 ? evm_cycles[first] : -1,
+           model_first >= 0 ? evm_cycles[model_first] : -1,
+           expected_first >= 0 ? evm_cycles[expected_first] : -1);
+  expect_that(first >= 0, "EVM sums are not the sum of one interval of the model's CPR outputs");
+  expect_that(first == expected_first, "EVM interval does not start where the restart puts it");
+
+  // Software's SNR against the estimate of an ideal receiver on this channel
   snr_x = tb_evm_snr_db(words[4], words[5], words[0], words[1]);
   snr_y = tb_evm_snr_db(words[6], words[7], words[2], words[3]);
-  $display("[%0d] format %0d channel Es/N0 %.1f dB: EVM SNR X %.2f dB, Y %.2f dB", cycle, format,
-           esn0_db, snr_x, snr_y);
-  expect_that(snr_x > esn0_db - SNR_TOLERANCE_DB && snr_x < esn0_db + SNR_TOLERANCE_DB &&
-              snr_y > esn0_db - SNR_TOLERANCE_DB && snr_y < esn0_db + SNR_TOLERANCE_DB,
-              $sformatf("format %0d at %.1f dB: SNR %.2f and %.2f dB outside %.1f dB", format,
-                        esn0_db, snr_x, snr_y, SNR_TOLERANCE_DB));
+  ideal = tb_evm_ideal_snr_db(format, P, G, esn0_db);
+  $display("[%0d] format %0d, Es/N0 %.1f dB: EVM SNR X %.2f dB, Y %.2f dB, ideal receiver %.2f dB",
+           cycle, format, esn0_db, snr_x, snr_y, ideal);
+  expect_that(snr_x > ideal - SNR_TOLERANCE_DB && snr_x < ideal + SNR_TOLERANCE_DB &&
+              snr_y > ideal - SNR_TOLERANCE_DB && snr_y < ideal + SNR_TOLERANCE_DB,
+              $sformatf("format %0d at %.1f dB: SNR %.2f and %.2f dB more than %.1f dB from %.2f dB",
+                        format, esn0_db, snr_x, snr_y, SNR_TOLERANCE_DB, ideal));
   counter_window("MON_PILOT_ERR", pilot_err_sum, clear_key);
   counter_window("MON_PILOT_CNT", pilot_cnt_sum, clear_key);
   write_expect(map_offset_of("MON_INTERVAL"), 0, 1'b0, "MON_INTERVAL");
 endtask
 
+// Change the format by a commit, with the channel switching at the named superframe
+task automatic format_commit(input int format);
+  longint key, position, target;
+  real sent;
+  int status;
+  $display("[%0d] commit of format %0d", cycle, format);
+  write_expect(map_offset_of("CFG_MODE"), format | (2 << map_value("CPR_A_SHIFT")), 1'b0,
+               "CFG_MODE");
+
+  // Arm early in a superframe, while the channel still sends the same one
+  do timer_position(key, position); while (position % BLOCKS_PER_SF >= BLOCKS_PER_SF / 4);
+  target = position / BLOCKS_PER_SF + 2;
+  write_expect(map_offset_of("COMMIT_SF"), int'(target), 1'b0, "format arm");
+
+  // Switch the channel at the start of the superframe after the next one it sends
+  sent = $floor((real'(sf_offset) + channel_value("tx_symbol")) / real'(SF_LEN));
+  while ($floor((real'(sf_offset) + channel_value("tx_symbol")) / real'(SF_LEN)) == sent)
+    @(posedge clk);
+  channel_change("next_format", real'(format));
+  wait_commit_done("format commit");
+  read_value(map_offset_of("SEQ_STATUS"), status);
+  expect_that((status & map_value("STEP_MASK")) == LOCKED_STEP,
+              $sformatf("lock lost at the change to format %0d", format));
+endtask
+
+// Three channel SNRs per format, the format changed by commits
 task automatic snr_cases();
-  real points[4][3] = '{'{16.0, 13.0, 10.0}, '{21.0, 18.0, 15.0}, '{24.0, 21.0, 18.0},
-                        '{27.0, 24.0, 21.0}};
-  for (int format = 0; format < FORMATS; format++) begin
+  real points[4][3] = '{'{8.0, 11.0, 14.0}, '{14.0, 17.0, 20.0}, '{17.0, 20.0, 23.0},
+                        '{20.0, 23.0, 26.0}};
+  channel_change("awgn_on", 1.0);
+  for (int format = 0; format < 4; format++) begin
+    if (!FMT_SUPPORT[format]) continue;
     $display("[%0d] EVM SNR for format %0d", cycle, format);
-    void'(msl_channel_set_param(channel, "awgn_on", 1.0));
-    void'(msl_channel_set_param(channel, "esn0_db", points[format][0]));
-    if (format != 0) begin
-      @(negedge clk);
-      rst_n = 1'b0;
-      repeat (6) @(negedge clk);
-      void'(msl_channel_set_param(channel, "format", real'(format)));
-      rst_n = 1'b1;
-      repeat (8) @(posedge clk);
-      tb_ber_restart(ber);
-      program_receiver(format);
-      wait_lock(400000);
-    end
-    for (int k = 0; k < 3; k++) snr_point(format, points[format][k]);
+    channel_change("esn0_db", points[format][2]);
+    if (format != 0) format_commit(format);
+    for (int k = 2; k >= 0; k--) snr_point(format, points[format][k]);
   end
 endtask
 
