@@ -21,6 +21,9 @@
 #define ACQ_ESN0_DB 9.8
 #define ACQ_BER_SUPERFRAMES 4
 
+/* Format of a single case, QPSK unless overridden */
+static int acq_format = MSL_FMT_QPSK;
+
 /* One scenario of the sweep */
 typedef struct {
   const char *name;
@@ -407,7 +410,7 @@ static void program_receiver(acq_bench_t *b) {
       reg_write(b, MSL_CFG_LABEL(k), msl_cfg_field(cfg, MSL_CFG_DMP_LABEL_LSB + 32 * k,
                                                    k == MSL_CFG_LABEL_WORDS - 1 ? 8 : 32));
   }
-  reg_write(b, MSL_CFG_MODE, MSL_FMT_QPSK | (2u << 4));
+  reg_write(b, MSL_CFG_MODE, (uint32_t)acq_format | (2u << 4));
   reg_write(b, MSL_CFG_ING, 8u | (8u << 8));
   for (k = 0; k < 4; k++) reg_write(b, MSL_CFG_SKEW(k), skew_code(tc->skew[k]));
   reg_write(b, MSL_CFG_TIM, settings.tim_kp | (settings.tim_ki << 8));
@@ -538,6 +541,7 @@ static acq_bench_t *bench_new(const acq_case_t *tc) {
   cfg.linewidth_hz = tc->linewidth_hz;
   cfg.awgn_on = tc->awgn_on;
   cfg.esn0_db = tc->esn0_db;
+  cfg.format = acq_format;
   b->model = msl_rx_create(tc->p);
   if (tc->twin) b->twin = msl_rx_create(tc->p);
   b->channel = msl_channel_create(&cfg);
@@ -821,6 +825,7 @@ static int acq_override(acq_case_t *tc, const char *text) {
   else if (!strcmp(name, "twin")) tc->twin = (int)value;
   else if (!strcmp(name, "sync_trace")) sync_trace = (int)value;
   else if (!strcmp(name, "tau")) tc->timing_phase = value;
+  else if (!strcmp(name, "format")) acq_format = (int)value;
   else if (!strcmp(name, "kp")) settings.tim_kp = (uint32_t)value;
   else if (!strcmp(name, "ki")) settings.tim_ki = (uint32_t)value;
   else if (!strcmp(name, "mu_cma")) settings.mu_cma = (uint32_t)value;
