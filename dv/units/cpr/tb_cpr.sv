@@ -50,6 +50,7 @@ module tb_cpr;
   localparam integer WINDOWS = 8;
   localparam integer RESETS = 40;
   localparam integer AHEAD = 4 / SUB_BLOCKS;
+  localparam integer QAM32_L = CPR_W == 9 ? 56 : 28;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -128,6 +129,9 @@ module tb_cpr;
   int format = 0;
   int epoch = 0;
   int on_limit = 0;
+  int limit_on_l = 0;
+  int limit_below = 0;
+  int limit_above = 0;
   int evm_fail = 0;
   int segment_count = 0;
   int resets_done = 0;
@@ -186,6 +190,85 @@ module tb_cpr;
     endcase
   endfunction
 
+  // Estimator magnitude of a 10-bit symbol under the 32QAM mask, as the unit specifies it
+  function automatic int limit_magnitude(input int re, input int im);
+    int t[2];
+    int lsb;
+    lsb = 1 << (CPR_W - 8);
+    t[0] = re >>> (W_SYM - CPR_W);
+    t[1] = im >>> (W_SYM - CPR_W);
+    for (int k = 0; k < 2; k++) begin
+      t[k] = t[k] & ~(lsb - 1);
+      if (t[k] == -(1 << (CPR_W - 1))) t[k] = t[k] + lsb;
+      if (t[k] < 0) t[k] = -t[k];
+    end
+    return t[0] > t[1] ? t[0] + (t[1] >> 1) : t[1] + (t[0] >> 1);
+  endfunction
+
+  // One symbol whose estimator parts are (a, b) in some order and signs, with random bits
+  // below the estimator word, so negative parts also reach the limit through truncation
+  task automatic limit_symbol(input int a, input int b, output int re, output int im);
+    int step;
+    int parts[2];
+    step = 1 << (W_SYM - CPR_W);
+    parts[0] = $urandom_range(1, 0) ? a : -a;
+    parts[1] = $urandom_range(1, 0) ? b : -b;
+    if ($urandom_range(1, 0)) begin
+      re = parts[0];
+      im = parts[1];
+    end else begin
+      re = parts[1];
+      im = parts[0];
+    end
+    re = re * step + int'($urandom_range(step - 1, 0));
+    im = im * step + int'($urandom_range(step - 1, 0));
+  endtask
+
+  // Every lane on the limit, one below it or one above it. X mixes symbols on L with symbols
+  // just inside, Y with symbols just outside, so that scaling the ones on L would turn the
+  // principal axis in both.
+  task automatic limit_block();
+    int on_l[7][2];
+    int below_l[3][2];
+    int above_l[3][2];
+    if (CPR_W == 9) begin
+      on_l    = '{'{56, 0}, '{40, 32}, '{48, 16}, '{44, 24}, '{52, 8}, '{57, 0}, '{37, 38}};
+      below_l = '{'{54, 2}, '{55, 0}, '{36, 36}};
+      above_l = '{'{56, 2}, '{58, 0}, '{40, 34}};
+    end else begin
+      on_l    = '{'{28, 0}, '{20, 16}, '{22, 13}, '{21, 14}, '{24, 8}, '{26, 4}, '{18, 19}};
+      below_l = '{'{27, 0}, '{20, 15}, '{22, 11}};
+      above_l = '{'{29, 0}, '{28, 2}, '{21, 16}};
+    end
+    for (int k = 0; k < P; k++) begin
+      for (int pol = 0; pol < 2; pol++) begin
+        int pick;
+        int re;
+        int im;
+        int mag;
+        if (k % 2 == 0) begin
+          pick = $urandom_range(6, 0);
+          limit_symbol(on_l[pick][0], on_l[pick][1], re, im);
+        end else begin
+          pick = $urandom_range(2, 0);
+          if (pol == 0) limit_symbol(below_l[pick][0], below_l[pick][1], re, im);
+          else limit_symbol(above_l[pick][0], above_l[pick][1], re, im);
+        end
+        mag = limit_magnitude(re, im);
+        if (mag == QAM32_L) limit_on_l++;
+        else if (mag < QAM32_L) limit_below++;
+        else limit_above++;
+        if (pol == 0) begin
+          in_x[2*k]   = re;
+          in_x[2*k+1] = im;
+        end else begin
+          in_y[2*k]   = re;
+          in_y[2*k+1] = im;
+        end
+      end
+    end
+  endtask
+
   // Next block: grid points with Wiener phase noise and AWGN
   task automatic make_block(input bit random_data);
     for (int k = 0; k < P; k++) begin
@@ -227,6 +310,8 @@ module tb_cpr;
       in_y[50] = -512;
       in_y[51] = -512;
     end
+
+    if (on_limit == 2) limit_block();
 
     for (int k = 0; k < 2 * P; k++) begin
       frq_x[k*W_SYM+:W_SYM] = in_x[k][W_SYM-1:0];
@@ -451,6 +536,18 @@ module tb_cpr;
       for (int a = 0; a < 8; a += 3) segment(2, a, 2 * MIN_GAP + 8);
       on_limit = 0;
       check_quality = 0;
+    end else if (test_name == "limit_exact") begin
+      // Whole blocks of 32QAM symbols on L and one step to either side of it, in three windows
+      on_limit = 2;
+      for (int a = 0; a < 8; a += 3) segment(2, a, 2 * MIN_GAP + 8);
+      on_limit = 0;
+      check_quality = 0;
+      $display("estimator magnitudes: %0d on L = %0d, %0d below, %0d above", limit_on_l, QAM32_L,
+               limit_below, limit_above);
+      if (limit_on_l == 0 || limit_below == 0 || limit_above == 0) begin
+        errors++;
+        $display("limit blocks miss a class of magnitude");
+      end
     end else if (test_name == "pairs") begin
       // Every ordered pair of old and new window, changed while the sums still hold old sub-blocks
       window_walk();
