@@ -102,7 +102,7 @@ acquisition:
 	exit $$rc
 
 # Synthesize each unique module of the shipped builds on ASAP7 and time it at the slow corner
-SYNTH_JOBS ?= 4
+SYNTH_JOBS ?= 2
 synth:
 	python3 syn/run_synth.py --out $(BUILD_DIR)/synth --jobs $(SYNTH_JOBS) $(BUILDS)
 

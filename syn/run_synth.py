@@ -21,9 +21,9 @@ INPUT_DELAY_PS = 80
 OUTPUT_DELAY_PS = 60
 SETUP_PS = 60
 CLOCK_TO_Q_PS = 80
-BUFFER_FROM_CELLS = 20000
 BATCH_SIZE = 32
 MEMORY_LIMIT = 5 << 30
+EXECUTED = []
 
 # Modules synthesized on their own, every other module is flattened into its parent
 BOXES = [
@@ -38,6 +38,7 @@ BOXES = [
     "msl_ctrl",
     "msl_ing_lane",
     "msl_ing_gs",
+    "msl_ing_gs_sample",
     "msl_tim_lane",
     "msl_tim_nco",
     "msl_farrow_tap",
@@ -71,6 +72,11 @@ BOXES = [
     "msl_regs_apb",
     "msl_seq",
 ]
+
+# Modules that only wire their lanes together. OpenSTA did not finish the
+# first report on an FFT stage (16,384 ports, 256 lanes) in 4 minutes, so
+# these are synthesized and counted but not timed
+WIRING_ONLY = ["msl_fft_stage", "msl_fft_core", "msl_top"]
 
 # Inputs tied to a constant in the parent that the child gets as a constant
 TIED_PORTS = {
@@ -208,6 +214,8 @@ def run(command, env_extra, log_path, timeout):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "timeout"
+        finally:
+            EXECUTED.append(log_path)
 
 
 def read_time(path):
@@ -466,8 +474,9 @@ def cell_areas(lib_dir):
 class Flow:
     """Synthesis and timing of the unique modules of one or more builds."""
 
-    def __init__(self, out_root, jobs, time_limit, reuse=False):
+    def __init__(self, out_root, jobs, time_limit, reuse=False, sta_limit=900):
         self.reuse = reuse
+        self.sta_limit = sta_limit
         self.out_root = out_root
         self.lib_dir = os.path.join(out_root, "lib")
         self.jobs = jobs
@@ -475,6 +484,7 @@ class Flow:
         self.params_of = declared_parameters()
         self.build_free = self.modules_without_includes()
         self.names = {}
+        self.batch_names = {}
         self.records = {}
         self.models = {}
         self.edges = {}
@@ -643,14 +653,17 @@ class Flow:
         lines += [");", "", "  input wire clk;"]
         lines += [f"  {direction} wire [{width - 1}:0] {port};" for port, direction, width in top_ports]
         lines += [""] + top_body + ["", "endmodule", ""]
+        # Keep an earlier netlist only if it came from the same wrappers
+        text = "\n".join(lines)
+        same_wrappers = os.path.exists(out + ".wrapper.v") and open(out + ".wrapper.v").read() == text
         with open(out + ".wrapper.v", "w") as handle:
-            handle.write("\n".join(lines))
+            handle.write(text)
 
         started = time.time()
         env = yosys_env(build, batch_name, (), out, self.lib_dir, "batch",
                         [box for box in BOXES if box != skeys[0][1][0]], [out + ".wrapper.v"])
         env["MSL_BATCH"] = " ".join(wrappers)
-        if self.reusable(out, skeys[0][1][0]):
+        if same_wrappers and self.reusable(out, skeys[0][1][0]):
             rc = 0
         else:
             rc = run(["yosys", "-q", "-l", out + ".yosys.log", "-c", "syn/synth.tcl"], env,
@@ -689,6 +702,15 @@ class Flow:
         sources.append(os.path.join(REPO, "syn", "synth.tcl"))
         return os.path.getmtime(path) > max(os.path.getmtime(source) for source in sources)
 
+    @staticmethod
+    def timing_reusable(out):
+        """Keep a buffered timing run that is newer than the netlist and the timing script."""
+        script = os.path.join(REPO, "syn", "sta.tcl")
+        return (os.path.exists(out + ".ports") and os.path.exists(out + ".sta.log")
+                and os.path.getmtime(out + ".ports") > os.path.getmtime(out + ".stat")
+                and os.path.getmtime(out + ".ports") > os.path.getmtime(script)
+                and "OpenROAD" in open(out + ".sta.log").read())
+
     def reusable(self, out, module=None):
         """Keep a netlist of an earlier run when asked to and when its sources are older."""
         return self.reuse and self.newer_than_sources(out + ".stat", module) and "Time spent" in open(
@@ -725,6 +747,9 @@ class Flow:
         record = self.records[skey]
         if record.get("batch"):
             return
+        if record["type"] in WIRING_ONLY:
+            record["error"] = "not timed, wiring between lanes only"
+            return
         out = record["out"]
         started = time.time()
         models = {}
@@ -741,24 +766,21 @@ class Flow:
         box_lef(out + ".boxes.il", out + ".lanes.lef")
         libs = sorted(glob.glob(os.path.join(self.lib_dir, "*.lib"))) + [out + ".lanes.lib"]
         lefs = [os.path.join(PLATFORM, "lef", name) for name in LEFS] + [out + ".lanes.lef"]
-        timer = "openroad" if record["cells"] > BUFFER_FROM_CELLS else "sta"
+        timer = "openroad"
 
         # Keep the timing of an earlier run when the netlist and the lane models are the same
-        script = os.path.join(REPO, "syn", "sta.tcl")
         same = (self.reuse and earlier == open(out + ".lanes.lib").read()
-                and os.path.exists(out + ".ports")
-                and os.path.getmtime(out + ".ports") > os.path.getmtime(out + ".stat")
-                and os.path.getmtime(out + ".ports") > os.path.getmtime(script))
+                and self.timing_reusable(out))
         rc = 0 if same else run([timer, "-no_init", "-exit", "syn/sta.tcl"], {
             "MSL_LEFS": " ".join(lefs),
             "MSL_STA_LIBS": " ".join(libs),
             "MSL_NETLIST": out + ".v",
             "MSL_TOP": record["top"],
             "MSL_REPORT": out,
-        }, out + ".sta.log", self.time_limit)
+        }, out + ".sta.log", self.sta_limit)
         record["sta_seconds"] = round(time.time() - started)
         record["sta_usage"] = read_time(out + ".sta.log")
-        problem = tool_problem(rc, out + ".sta.log", self.time_limit, timer)
+        problem = tool_problem(rc, out + ".sta.log", self.sta_limit, timer)
         sta_log = open(out + ".sta.log").read()
         if problem or "Error" in sta_log:
             record["error"] = problem or f"timing failed, see {out}.sta.log"
@@ -792,15 +814,18 @@ class Flow:
         out = first["out"]
         started = time.time()
         libs = sorted(glob.glob(os.path.join(self.lib_dir, "*.lib")))
+        lefs = [os.path.join(PLATFORM, "lef", name) for name in LEFS]
         instances = [self.records[skey]["instance"] for skey in skeys]
-        rc = run(["sta", "-no_init", "-exit", "syn/sta.tcl"], {
+        same = self.reuse and self.timing_reusable(out) and os.path.exists(out + ".instances")
+        rc = 0 if same else run(["openroad", "-no_init", "-exit", "syn/sta.tcl"], {
+            "MSL_LEFS": " ".join(lefs),
             "MSL_STA_LIBS": " ".join(libs),
             "MSL_NETLIST": out + ".v",
             "MSL_TOP": first["batch"],
             "MSL_REPORT": out,
             "MSL_INSTANCES": " ".join(instances),
-        }, out + ".sta.log", self.time_limit)
-        problem = tool_problem(rc, out + ".sta.log", self.time_limit, "sta")
+        }, out + ".sta.log", self.sta_limit)
+        problem = tool_problem(rc, out + ".sta.log", self.sta_limit, "openroad")
         first["sta_usage"] = read_time(out + ".sta.log")
         if problem or "Error" in open(out + ".sta.log").read():
             for skey in skeys:
@@ -824,7 +849,7 @@ class Flow:
             record["slack"] = round(min(slacks), 1)
             record["paths"] = [internal[record["instance"]]]
             record["through"] = None
-            record["timer"] = "sta"
+            record["timer"] = "openroad"
             record["sta_seconds"] = round(time.time() - started)
             self.models[skey] = model
 
@@ -849,6 +874,7 @@ class Flow:
                 dict(item[0][1][1]).get("SHIFT") != "1", item[0]))
             for first in range(0, len(members), BATCH_SIZE):
                 chunk = members[first:first + BATCH_SIZE]
+                self.batch_names[chunk[0][0]] = f"{chunk[0][0][1][0]}_tied_{first // BATCH_SIZE}"
                 runs.append(("batch", chunk[0][1], [skey for skey, _ in chunk]))
         return runs
 
@@ -905,7 +931,7 @@ class Flow:
                         future = pool.submit(self.synth_module, build, skeys[0])
                     else:
                         future = pool.submit(self.synth_batch, build, skeys,
-                                             f"tied_{batch_of[skeys[0]]}")
+                                             self.batch_names[skeys[0]])
                     running[future] = ("synth", batch_of[skeys[0]])
                 if not running:
                     break
@@ -942,7 +968,10 @@ class Flow:
                         finished += 1
                         record = self.records[skeys[0]]
                         more = f" and {len(skeys) - 1} more" if len(skeys) > 1 else ""
-                        state = record["error"] or f"worst slack {record.get('slack')} ps"
+                        slacks = [self.records[skey].get("slack") for skey in skeys]
+                        slacks = [slack for slack in slacks if slack is not None]
+                        worst = min(slacks) if slacks else None
+                        state = record["error"] or f"worst slack {worst} ps"
                         log(f"{finished}/{total} {record['name']}{more} ({skeys[0][0]}): "
                             f"{record.get('cells')} cells, {state}")
                     self.save()
@@ -1000,6 +1029,9 @@ class Flow:
             areas = [record["area"] for _, _, record in group]
             slacks = [record["slack"] for _, _, record in group if record.get("slack") is not None]
             worst = f"{min(slacks):.1f}" if slacks else "not timed"
+            assumed = sorted({lane for _, _, record in group for lane in record.get("assumed", [])})
+            if slacks and assumed:
+                worst += f" ({', '.join(assumed)} assumed ideal)"
             span = (lambda values, form: form.format(values[0]) if min(values) == max(values)
                     else f"{form.format(min(values))} to {form.format(max(values))}")
             lines.append(f"| {module} | {len(group)} | {instances} | {span(cells, '{}')} | "
@@ -1059,7 +1091,9 @@ def main():
     parser.add_argument("--out", default="build/synth")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--time-limit", type=int, default=1500,
-                        help="seconds for each synthesis or timing run")
+                        help="seconds for each synthesis run")
+    parser.add_argument("--sta-limit", type=int, default=900,
+                        help="seconds for each timing run")
     parser.add_argument("--reuse", action="store_true",
                         help="keep the netlists of an earlier run that are newer than the sources")
     parser.add_argument("--report-only", action="store_true",
@@ -1074,7 +1108,8 @@ def main():
     if os.path.exists(old):
         for row in json.load(open(old)):
             previous[row["name"]] = row.get("synth_seconds", 0) + row.get("sta_seconds", 0)
-    flow = Flow(out_root, args.jobs, args.time_limit, args.reuse or args.report_only)
+    flow = Flow(out_root, args.jobs, args.time_limit, args.reuse or args.report_only,
+                args.sta_limit)
     if args.report_only:
         flow.load(old)
         for record in flow.records.values():
@@ -1120,14 +1155,11 @@ def main():
             handle.write("\n".join(summary) + "\n")
         return
     wall = round(time.time() - started)
-    usages = [usage for record in flow.records.values()
-              for usage in (record.get("synth_usage"), record.get("sta_usage")) if usage]
-    usages += [usage for path in glob.glob(os.path.join(out_root, "*", "list_*.list.out"))
-               for usage in [read_time(path)] if usage]
+    usages = [usage for path in EXECUTED for usage in [read_time(path)] if usage]
     processor = round(sum(usage[2] for usage in usages))
     peak = max((usage[1] for usage in usages), default=0)
     summary.append(f"Wall time of the run: {wall} s with {args.jobs} jobs, {processor} processor "
-                   f"seconds in the tools, largest tool run {peak / 1e6:.2f} GB.")
+                   f"seconds in {len(EXECUTED)} tool runs, largest tool run {peak / 1e6:.2f} GB.")
     with open(os.path.join(out_root, "summary.md"), "w") as handle:
         handle.write("\n".join(summary) + "\n")
     log(f"finished in {wall} s, see {os.path.join(out_root, 'summary.md')}")

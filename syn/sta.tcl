@@ -37,20 +37,21 @@ proc port_buses {ports} {
   return $buses
 }
 
-proc bus_slacks {buses} {
+# Take the worst path from or to each bus. A port that reaches no cell has no
+# path and drops out, with no per-port net lookup, which OpenROAD answers by
+# searching every net
+proc bus_slacks {buses kind} {
   set slacks [dict create]
   dict for {bus ports} $buses {
+    if {$kind eq "input"} {
+      set paths [find_timing_paths -path_delay max -from $ports]
+    } else {
+      set paths [find_timing_paths -path_delay max -to $ports]
+    }
     set worst "none"
-    foreach port $ports {
-      # Skip a port whose net reaches no cell, which the timer reports with a
-      # required time of zero
-      regsub -all {([][])} [get_full_name $port] {\\\1} pattern
-      set net [get_nets -quiet $pattern]
-      if {$net eq "" || [llength [get_pins -quiet -of_objects $net]] == 0} continue
-      set slack [get_property $port slack_max]
-      if {$slack ne "INF" && $slack < 1e29 && ($worst eq "none" || $slack < $worst)} {
-        set worst $slack
-      }
+    if {[llength $paths] > 0} {
+      set slack [get_property [lindex $paths 0] slack]
+      if {$slack ne "INF" && $slack < 1e29} { set worst $slack }
     }
     dict set slacks $bus $worst
   }
@@ -59,8 +60,8 @@ proc bus_slacks {buses} {
 
 set inputs [port_buses [all_inputs]]
 set outputs [port_buses [all_outputs]]
-set input_slacks [bus_slacks $inputs]
-set output_slacks [bus_slacks $outputs]
+set input_slacks [bus_slacks $inputs input]
+set output_slacks [bus_slacks $outputs output]
 
 # Find paths straight from an input to an output by delaying every input far
 # beyond the period, which only such paths feel
@@ -69,7 +70,7 @@ set data_inputs [concat {*}[dict values $inputs]]
 set through "none"
 if {[llength $data_inputs] > 0} {
   set_input_delay -clock clk -max [expr {80 + $far_ps}] $data_inputs
-  dict for {bus slack} [bus_slacks $outputs] {
+  dict for {bus slack} [bus_slacks $outputs output] {
     if {$slack ne "none" && $slack < -$far_ps / 2} {
       set near [expr {$slack + $far_ps}]
       if {$through eq "none" || $near < $through} { set through $near }

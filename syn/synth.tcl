@@ -47,9 +47,11 @@ if {$mode eq "batch"} {
   yosys tee -q -o $out.const.stat stat -json
 }
 
-# Map to cells, the multipliers as Booth arrays
+# Map to cells, general multipliers as Booth arrays
+# Constant products stay plain shifted adds, because Booth recoding of a
+# constant operand gave deeper trees than the adds alone
 if {$mode eq "batch"} {
-  yosys synth -top $top -booth -noabc
+  yosys synth -top $top -noabc
 } else {
   yosys synth -top $top -flatten -booth -noabc
 }

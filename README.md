@@ -123,239 +123,245 @@ intervals, and every case of `make acquisition` are in `doc/verification.rst`.
 ## Synthesis and timing
 
 `make synth` synthesizes both shipped builds with Yosys (slang front end) onto
-the ASAP7 RVT cells and times them with OpenSTA at 480 MHz (2.083 ns) with the
-slow-corner libraries. It runs outside CI, takes `SYNTH_JOBS` tool runs at a
-time (4 by default), and writes `build/synth/summary.md` with the tables below
-and `build/synth/modules.json` with every figure per module.
+the ASAP7 RVT cells and times them at 480 MHz (2.083 ns) with the slow-corner
+libraries. It runs outside CI, takes `SYNTH_JOBS` tool runs at a time (2 by
+default), and writes `build/synth/summary.md` with the tables below and
+`build/synth/modules.json` with every figure per module.
+
+### How the figures add up
 
 The whole design is far too large for one flat run, so the flow works on the
-hierarchy. It elaborates the design from `msl_top` and synthesizes every
-unique module, that is every module and parameter set, once. The units and
-every repeated module (lanes, FFT stages, butterflies, Farrow taps, CORDICs,
-rotators) are black boxes in their parent, so the cell count of a module is
-its own logic only. Small helpers (adder trees, sine tables, RAM wrappers,
-counters, gated registers) are flattened into their parent. A build total is
-the sum over its unique modules of the cell count times the number of
-instances in the build. Each Yosys or OpenSTA run is limited to 1,500 s and
-5 GB, and a module whose run does not finish is listed as such and left out of
-the totals.
+hierarchy. It elaborates each build from `msl_top` and synthesizes every
+unique module (every module and parameter set) once. The units and every
+repeated module (lanes, FFT stages, butterflies, Farrow taps, Gram-Schmidt
+samples, CORDICs, rotators) are black boxes in their parent, so the cell
+count of a module is its own logic only. Small helpers (adder trees, sine
+tables, RAM wrappers, counters, gated registers) are flattened into their
+parent. A build total is the sum over its unique modules of the cell count
+times the number of instances in the build. Each Yosys or OpenROAD run is
+limited to 1,500 s and 5 GB, and a module whose run does not finish is listed
+as such and left out of the totals.
 
-Each module is timed on its own with registers assumed at its ports (80 ps
-clock-to-output on the inputs, 60 ps setup on the outputs). A parent is timed
-after its lanes, and every lane instance is modelled by the setup time that
-each of its input buses needs and the clock-to-output time of each output bus,
-both taken from the lane's own timing run (the worst over its parameter
-sets). So a path that leaves a register in one module and ends in another is
-timed in the parent with the logic on both sides. Modules over 20,000 cells
-are buffered with `repair_design` before timing, because synthesis leaves the
-tap and coefficient broadcasts unbuffered. Only data pins are timed, because
-the resets are not buffered before placement.
+Each module is timed on its own in OpenROAD (OpenSTA inside it) with
+registers assumed at its ports (80 ps clock-to-output on the inputs, 60 ps
+setup on the outputs). Before timing, every module is buffered as placement
+would buffer it, without wires (`buffer_ports -inputs` and
+`repair_design -pre_placement`), because Yosys leaves the high-fanout nets
+unbuffered and an unbuffered net of a few hundred loads can take more than a
+clock period. The cell counts are the Yosys counts before this buffering.
+
+A parent is timed after its lanes. Every lane instance is modelled by the
+setup time that each of its input buses needs and the clock-to-output time of
+each output bus, both taken from the lane's own timing run (the worst over
+its parameter sets). A path that leaves a register in one module and ends in
+another is therefore timed in the parent with the logic on both sides. Only data
+pins are timed, because the resets are not buffered before placement.
+
+The FFT stages, the FFT cores and `msl_top` contain no data logic of their
+own, only the wires between their lanes (two tie cells in a stage, none in a
+core, the two reset synchronizers in `msl_top`). They are synthesized
+and counted but not timed, because OpenSTA did not finish its first report on
+an FFT stage (16,384 ports, 256 lanes) within 4 minutes. Every path through
+them runs from an output register of one lane to the input logic of the next,
+and both ends are timed in the lanes' own runs with 80 ps assumed for the
+driving register. The wire between the two is what the run leaves out.
 
 To repeat a run after a change, use
 `python3 syn/run_synth.py --reuse large small`. It keeps the netlist and the
 timing of every module whose own file, include files, flattened helpers and
 `syn/synth.tcl` are older than its netlist and whose lane models are
-unchanged. `--report-only` rewrites the tables from `modules.json`.
+unchanged, and a butterfly batch only if its generated wrapper is unchanged.
+`--report-only` rewrites the tables from `modules.json`.
 
 ### FFT twiddles
 
 `msl_fft_bfly` takes its twiddle through ports, so the netlist of the module
 alone carries four general 16x16 multipliers. The flow reads the twiddle that
-each FFT stage ties to the ports of each butterfly from the elaborated
-hierarchy, counts the butterflies per twiddle and shift, and synthesizes the
-butterfly once per distinct pair. A generated wrapper (written under
-`build/synth/` by `syn/run_synth.py`, not committed) drives the twiddle ports
-with the constant and is flattened, so the constant propagates into the
-products. The trivial twiddles W^0 and -j (W^(N/4)) come out with no `$mul` or
-`$macc` cell. The build totals use the constant-twiddle butterflies. No other
-multiplier coefficient reaches a module port as a constant. The only other
-input tied to a constant is `enable` of `msl_freq_pair`.
+each FFT stage ties to each butterfly from the elaborated hierarchy and
+synthesizes the butterfly once per distinct twiddle and shift, 32 to a run.
+A generated wrapper (written under `build/synth/` by `syn/run_synth.py`, not
+committed) drives the twiddle ports with the constant and is flattened, so the
+constant propagates into the products. These constant products are mapped as
+shifted adds without Booth recoding, because Booth recoding of a constant
+operand gave deeper trees. On one batch of 32 twiddles the worst slack went
+from -47.8 ps with Booth recoding to 338.9 ps without it. The trivial twiddles W^0 and -j (W^(N/4)) come out with no multiplier.
+The build totals use the constant-twiddle butterflies. No other multiplier
+coefficient reaches a module port as a constant.
 
 ### What the figures leave out
 
 - Wires. No module is placed, so there is no wire load, no wire delay and no
-  routing between modules or inside them.
+  routing between modules or inside them. The buffering above follows the
+  library's fanout, slew and capacitance limits only.
 - The clock tree. The clock is ideal, with no skew or insertion delay.
 - The reset tree and the asynchronous reset pins, which are not timed.
 - Hold checks, which are reported per module but not summarized.
 - Optimization across module boundaries. Logic in a lane that drives an
   output its parent leaves open is kept, and constants reach a lane only
   through the twiddle wrappers, so the totals are slightly high.
-- Paths that run straight through a module from an input to an output. The
+- Paths that run straight through a lane from an input to an output. The
   parent's model of a lane has no such arc. Only the control modules have
   them (listed below), so a path through two of them inside `msl_ctrl` is not
   timed.
-- The macros. The RAM and register-file macros are counted and timed with
-  their liberty models, and their area is given apart from the standard
-  cells.
+- The inside of the macros. The RAM and register-file macros are timed with
+  their liberty models and not synthesized, and their area is given apart
+  from the standard cells.
 
 ### Results
 
-The tables list every module with a result. Cells and area are per instance
-and exclude the lanes. The worst setup slack of a parent includes the paths
-into and out of its lanes. "Not timed" means that the module was synthesized
-but its timing run has not completed.
+The tables list every module with a result in this run. Cells and area are per
+instance and exclude the lanes. The worst setup slack of a parent includes the
+paths into and out of its lanes. "Not timed" means that the module was
+synthesized but has no timing result.
 
 #### Large build
 
 | Module | Parameter sets | Instances | Cells each | Area each (um2) | Cells, all instances | Worst setup slack (ps) |
 |---|---|---|---|---|---|---|
 | msl_cdc | 1 | 1 | 34365 | 8883.2 | 34365 | not timed |
-| msl_cdc_cmul | 1 | 1024 | 4310 | 584.0 | 4413440 | 394.5 |
-| msl_cdc_coef | 1 | 512 | 347 | 56.5 | 177664 | 1774.8 |
-| msl_cdc_round | 1 | 512 | 82 | 14.7 | 41984 | 1683.2 |
+| msl_cdc_cmul | 1 | 1024 | 4310 | 584.0 | 4413440 | 298.1 |
+| msl_cdc_coef | 1 | 512 | 347 | 56.5 | 177664 | 1730.4 |
+| msl_cdc_round | 1 | 512 | 82 | 14.7 | 41984 | 1654.6 |
 | msl_cdc_ted | 1 | 1 | 226314 | 31261.1 | 226314 | not timed |
-| msl_cordic | 2 | 9 | 3286 to 4791 | 510.9 to 743.4 | 31079 | 966.1 |
-| msl_cpr | 1 | 1 | 50152 | 6192.3 | 50152 | 567.3 |
-| msl_cpr_cov | 1 | 256 | 4274 | 563.6 | 1094144 | 485.4 |
-| msl_cpr_ctrl | 1 | 1 | 71 | 12.3 | 71 | 1710.7 |
-| msl_cpr_est | 1 | 2 | 22430 | 4398.0 | 44860 | 703.4 |
-| msl_cpr_slicer | 1 | 32 | 2198 | 306.9 | 70336 | 587.8 |
-| msl_cpr_unwrap | 1 | 2 | 4761 | 508.8 | 9522 | 894.2 |
-| msl_cpr_window | 1 | 2 | 8792 | 1502.4 | 17584 | 684.4 |
-| msl_ctrl | 1 | 1 | 0 | 0.0 | 0 | 510.4 |
-| msl_demap | 1 | 1 | 43078 | 7603.5 | 43078 | -1137.0 |
-| msl_demap_llr | 1 | 256 | 64443 | 7492.3 | 16497408 | -1055.2 |
+| msl_cordic | 2 | 9 | 3286 to 4791 | 510.9 to 743.4 | 31079 | 907.4 |
+| msl_cpr | 1 | 1 | 50152 | 6192.3 | 50152 | 454.6 |
+| msl_cpr_cov | 1 | 256 | 4274 | 563.6 | 1094144 | 280.5 |
+| msl_cpr_ctrl | 1 | 1 | 71 | 12.3 | 71 | 1681.6 |
+| msl_cpr_est | 1 | 2 | 22430 | 4398.0 | 44860 | 571.6 |
+| msl_cpr_slicer | 1 | 32 | 2198 | 306.9 | 70336 | 475.1 |
+| msl_cpr_unwrap | 1 | 2 | 4761 | 508.8 | 9522 | 810.8 |
+| msl_cpr_window | 1 | 2 | 8792 | 1502.4 | 17584 | 564.7 |
+| msl_ctrl | 1 | 1 | 0 | 0.0 | 0 | 349.7 |
+| msl_demap | 1 | 1 | 43078 | 7603.5 | 43078 | not timed |
+| msl_demap_llr | 1 | 256 | 73868 | 8158.4 | 18910208 | 356.0 |
 | msl_eq_grad | 1 | 60 | 40062 | 5628.7 | 2403720 | 582.2 |
 | msl_eq_lane | 1 | 128 | 194484 | 26882.0 | 24893952 | 327.5 |
-| msl_eq_radius_error | 1 | 32 | 2648 | 369.5 | 84736 | 714.7 |
+| msl_eq_radius_error | 1 | 32 | 2648 | 369.5 | 84736 | 586.6 |
 | msl_eq_tap_bank | 1 | 1 | 52184 | 7048.1 | 52184 | 565.3 |
-| msl_equalizer | 1 | 1 | 5531 | 959.3 | 5531 | -1050.9 |
-| msl_farrow_tap | 2 | 2048 | 2186 to 2555 | 293.0 to 339.9 | 4854784 | 650.8 |
-| msl_fft_bfly | 512 | 9216 | 558 to 2855 | 108.4 to 420.1 | 16447646 | -91.3 |
+| msl_equalizer | 1 | 1 | 5531 | 959.3 | 5531 | not timed |
+| msl_farrow_tap | 2 | 2048 | 2186 to 2555 | 293.0 to 339.9 | 4854784 | 537.6 |
+| msl_fft_bfly | 512 | 9216 | 558 to 3797 | 108.4 to 533.5 | 20164106 | -230.1 |
 | msl_fft_core | 2 | 4 | 0 | 0.0 | 0 | not timed |
-| msl_fft_stage | 18 | 36 | 2 | 0.1 | 72 | not timed |
-| msl_frame | 1 | 1 | 23650 | 7931.2 | 23650 | 1033.5 |
-| msl_frame_match | 1 | 512 | 1408 | 200.4 | 720896 | 1268.1 |
-| msl_frame_rotate | 1 | 256 | 156 | 21.8 | 39936 | 1615.4 |
-| msl_freq | 1 | 1 | 27085 | 3987.1 | 27085 | 305.1 |
-| msl_freq_lane | 1 | 128 | 1489 | 197.8 | 190592 | 586.9 |
-| msl_freq_pair | 1 | 38 | 4373 | 575.0 | 166174 | 332.7 |
-| msl_freq_quartic | 1 | 40 | 4440 | 581.7 | 177600 | 491.1 |
-| msl_ing_gs | 1 | 2 | 461096 | 63466.3 | 922192 | 167.4 |
-| msl_ingest | 1 | 1 | 348 | 59.7 | 348 | not timed |
-| msl_monitor | 1 | 1 | 4460 | 723.0 | 4460 | 662.2 |
-| msl_regs | 1 | 1 | 10845 | 1543.4 | 10845 | 1228.4 |
-| msl_regs_apb | 1 | 1 | 375 | 54.5 | 375 | 1647.1 |
-| msl_rotate | 2 | 544 | 3285 to 3517 | 427.4 to 455.4 | 1794464 | 589.9 |
-| msl_seq | 1 | 1 | 1566 | 211.3 | 1566 | 518.4 |
-| msl_tim_lane | 1 | 4 | 90960 | 13707.3 | 363840 | 513.7 |
-| msl_tim_nco | 1 | 1 | 1752 | 256.4 | 1752 | 557.6 |
-| msl_timing | 1 | 1 | 733 | 138.5 | 733 | 478.6 |
-| msl_top | 1 | 1 | 12 | 4.0 | 12 | not timed |
+| msl_fft_stage | 16 | 32 | 2 | 0.1 | 64 | not timed |
+| msl_frame_match | 1 | 512 | 1408 | 200.4 | 720896 | 1261.4 |
+| msl_frame_rotate | 1 | 256 | 156 | 21.8 | 39936 | 1576.0 |
+| msl_freq | 1 | 1 | 27085 | 3987.1 | 27085 | 263.0 |
+| msl_freq_lane | 1 | 128 | 1489 | 197.8 | 190592 | 506.6 |
+| msl_freq_pair | 1 | 38 | 4373 | 575.0 | 166174 | 290.6 |
+| msl_freq_quartic | 1 | 40 | 4440 | 581.7 | 177600 | 409.6 |
+| msl_ing_gs | 1 | 2 | 48842 | 6602.0 | 97684 | not timed |
+| msl_ing_lane | 1 | 4 | 72784 | 11128.4 | 291136 | 460.6 |
+| msl_monitor | 1 | 1 | 4460 | 723.0 | 4460 | 446.8 |
+| msl_regs | 1 | 1 | 10845 | 1543.4 | 10845 | 1174.7 |
+| msl_regs_apb | 1 | 1 | 375 | 54.5 | 375 | 1662.5 |
+| msl_rotate | 2 | 544 | 3285 to 3517 | 427.4 to 455.4 | 1794464 | 505.7 |
+| msl_seq | 1 | 1 | 1566 | 211.3 | 1566 | 367.7 |
+| msl_tim_lane | 1 | 4 | 90960 | 13707.3 | 363840 | 400.5 |
 
-The instance-weighted total is 75940974 standard cells and 10.377 mm2 of standard-cell area, 0.018 mm2 of macros (134 fakeregfile_32x46, 29 fakeregfile_64x64).
+Instance-weighted total: 81510531 standard cells, 10.928 mm2 of standard-cell area, 0.018 mm2 of macros (134 fakeregfile_32x46, 29 fakeregfile_64x64).
 
 #### Small build
 
 | Module | Parameter sets | Instances | Cells each | Area each (um2) | Cells, all instances | Worst setup slack (ps) |
 |---|---|---|---|---|---|---|
 | msl_cdc | 1 | 1 | 17911 | 4595.5 | 17911 | not timed |
-| msl_cdc_cmul | 1 | 512 | 4310 | 584.0 | 2206720 | 394.5 |
-| msl_cdc_coef | 1 | 256 | 347 | 56.5 | 88832 | 1774.8 |
-| msl_cdc_round | 1 | 256 | 82 | 14.7 | 20992 | 1683.2 |
+| msl_cdc_cmul | 1 | 512 | 4310 | 584.0 | 2206720 | 298.1 |
+| msl_cdc_coef | 1 | 256 | 347 | 56.5 | 88832 | 1730.4 |
+| msl_cdc_round | 1 | 256 | 82 | 14.7 | 20992 | 1654.6 |
 | msl_cdc_ted | 1 | 1 | 171394 | 23659.2 | 171394 | not timed |
-| msl_cordic | 2 | 5 | 3286 to 4791 | 510.9 to 743.4 | 17935 | 966.1 |
-| msl_cpr | 1 | 1 | 49709 | 6158.8 | 49709 | 567.3 |
-| msl_cpr_cov | 1 | 128 | 3353 | 450.7 | 429184 | 495.0 |
-| msl_cpr_ctrl | 1 | 1 | 75 | 13.1 | 75 | 1758.4 |
-| msl_cpr_est | 1 | 2 | 11617 | 2238.2 | 23234 | 913.7 |
-| msl_cpr_slicer | 1 | 32 | 2198 | 306.9 | 70336 | 587.8 |
-| msl_cpr_unwrap | 1 | 2 | 2430 | 268.2 | 4860 | 1188.2 |
-| msl_cpr_window | 1 | 2 | 4731 | 830.7 | 9462 | 690.6 |
-| msl_ctrl | 1 | 1 | 0 | 0.0 | 0 | 536.4 |
-| msl_demap | 1 | 1 | 18804 | 3382.9 | 18804 | -1809.9 |
-| msl_demap_llr | 1 | 128 | 30740 | 3683.3 | 3934720 | -968.0 |
+| msl_cordic | 2 | 5 | 3286 to 4791 | 510.9 to 743.4 | 17935 | 907.4 |
+| msl_cpr | 1 | 1 | 49709 | 6158.8 | 49709 | 454.6 |
+| msl_cpr_cov | 1 | 128 | 3353 | 450.7 | 429184 | 437.0 |
+| msl_cpr_ctrl | 1 | 1 | 75 | 13.1 | 75 | 1664.1 |
+| msl_cpr_est | 1 | 2 | 11617 | 2238.2 | 23234 | 784.6 |
+| msl_cpr_slicer | 1 | 32 | 2198 | 306.9 | 70336 | 475.1 |
+| msl_cpr_unwrap | 1 | 2 | 2430 | 268.2 | 4860 | 1165.1 |
+| msl_cpr_window | 1 | 2 | 4731 | 830.7 | 9462 | 652.6 |
+| msl_ctrl | 1 | 1 | 0 | 0.0 | 0 | 358.8 |
+| msl_demap_llr | 1 | 128 | 34005 | 3894.5 | 4352640 | 436.1 |
 | msl_eq_grad | 1 | 44 | 40062 | 5628.7 | 1762728 | 582.2 |
 | msl_eq_lane | 1 | 64 | 143771 | 19860.8 | 9201344 | 304.6 |
-| msl_eq_radius_error | 1 | 32 | 2648 | 369.5 | 84736 | 714.7 |
+| msl_eq_radius_error | 1 | 32 | 2648 | 369.5 | 84736 | 586.6 |
 | msl_eq_tap_bank | 1 | 1 | 38088 | 5174.5 | 38088 | 565.3 |
-| msl_equalizer | 1 | 1 | 5227 | 894.9 | 5227 | -1047.9 |
-| msl_farrow_tap | 2 | 1024 | 2186 to 2555 | 293.0 to 339.9 | 2427392 | 650.8 |
-| msl_fft_bfly | 256 | 4096 | 558 to 2830 | 108.4 to 413.4 | 6986454 | -91.3 |
+| msl_equalizer | 1 | 1 | 5227 | 894.9 | 5227 | 234.7 |
+| msl_farrow_tap | 2 | 1024 | 2186 to 2555 | 293.0 to 339.9 | 2427392 | 537.6 |
+| msl_fft_bfly | 256 | 4096 | 558 to 3724 | 108.4 to 522.3 | 8570618 | -144.3 |
 | msl_fft_core | 2 | 4 | 0 | 0.0 | 0 | not timed |
-| msl_fft_stage | 16 | 32 | 2 | 0.1 | 64 | not timed |
-| msl_frame | 1 | 1 | 12381 | 4067.0 | 12381 | 699.5 |
-| msl_frame_match | 1 | 256 | 1408 | 200.4 | 360448 | 1268.1 |
-| msl_frame_rotate | 1 | 128 | 156 | 21.8 | 19968 | 1615.4 |
-| msl_freq | 1 | 1 | 17410 | 2728.6 | 17410 | 305.1 |
-| msl_freq_lane | 1 | 64 | 1489 | 197.8 | 95296 | 586.9 |
-| msl_freq_pair | 1 | 34 | 4373 | 575.0 | 148682 | 332.7 |
-| msl_freq_quartic | 1 | 36 | 4440 | 581.7 | 159840 | 491.1 |
-| msl_monitor | 1 | 1 | 4448 | 721.7 | 4448 | 666.6 |
-| msl_regs | 1 | 1 | 10928 | 1539.3 | 10928 | 1141.3 |
-| msl_regs_apb | 1 | 1 | 375 | 54.5 | 375 | 1647.1 |
-| msl_rotate | 2 | 288 | 3285 to 3517 | 427.4 to 455.4 | 953504 | 589.9 |
-| msl_seq | 1 | 1 | 1558 | 210.4 | 1558 | 533.3 |
-| msl_tim_lane | 1 | 4 | 46344 | 7083.4 | 185376 | 505.8 |
-| msl_tim_nco | 1 | 1 | 1741 | 252.6 | 1741 | 526.2 |
-| msl_timing | 1 | 1 | 700 | 135.4 | 700 | 470.7 |
-| msl_top | 1 | 1 | 12 | 4.0 | 12 | not timed |
+| msl_fft_stage | 14 | 28 | 2 | 0.1 | 56 | not timed |
+| msl_frame_match | 1 | 256 | 1408 | 200.4 | 360448 | 1261.4 |
+| msl_frame_rotate | 1 | 128 | 156 | 21.8 | 19968 | 1576.0 |
+| msl_freq | 1 | 1 | 17410 | 2728.6 | 17410 | 263.0 |
+| msl_freq_lane | 1 | 64 | 1489 | 197.8 | 95296 | 506.6 |
+| msl_freq_pair | 1 | 34 | 4373 | 575.0 | 148682 | 290.6 |
+| msl_freq_quartic | 1 | 36 | 4440 | 581.7 | 159840 | 409.6 |
+| msl_ing_gs | 1 | 2 | 48842 | 6602.0 | 97684 | not timed |
+| msl_ing_lane | 1 | 4 | 37445 | 5740.1 | 149780 | 450.2 |
+| msl_monitor | 1 | 1 | 4448 | 721.7 | 4448 | 435.6 |
+| msl_regs | 1 | 1 | 10928 | 1539.3 | 10928 | 1076.6 |
+| msl_regs_apb | 1 | 1 | 375 | 54.5 | 375 | 1662.5 |
+| msl_rotate | 2 | 288 | 3285 to 3517 | 427.4 to 455.4 | 953504 | 505.7 |
+| msl_seq | 1 | 1 | 1558 | 210.4 | 1558 | 411.2 |
+| msl_tim_lane | 1 | 4 | 46344 | 7083.4 | 185376 | 392.6 |
 
-The instance-weighted total is 29542868 standard cells and 4.119 mm2 of standard-cell area, 0.012 mm2 of macros (79 fakeregfile_32x46, 26 fakeregfile_64x64).
-
-#### One FFT before and after
-
-The forward FFT of each build is shown (LOG2N=9 and SHIFT_MASK=511 in the
-large build, LOG2N=8 and SHIFT_MASK=255 in the small build). A butterfly
-with twiddles through ports has four general 16x16 multipliers. With constant
-twiddles the count is the number of `$mul` cells left after constant
-propagation, each with one constant operand.
-
-| Build | Twiddles | Butterflies | 16x16 multipliers | Cells | Area (um2) |
-|---|---|---|---|---|---|
-| Large | Through ports | 2304 | 9216 | 11347200 | 1566813 |
-| Large | Constant, 256 distinct | 2304 (766 without a multiplier) | 5898 | 4192207 | 646496 |
-| Small | Through ports | 1024 | 4096 | 5043200 | 696361 |
-| Small | Constant, 128 distinct | 1024 (382 without a multiplier) | 2442 | 1785659 | 276540 |
+Instance-weighted total: 31758770 standard cells, 4.371 mm2 of standard-cell area, 0.012 mm2 of macros (79 fakeregfile_32x46, 26 fakeregfile_64x64).
 
 ### Failing paths
 
 Every path below misses 2.083 ns at the slow corner. The clock is not relaxed
 for any of them.
 
-One path has been fixed in the RTL. `msl_frame` found the first lane with a
-sync-word hit by a 128-bit subtraction (`hit_any - 1`), whose carry chain ran
-from `frm_found` of `msl_frame_match` to `hit_lane_s4` with -225.6 ps of slack
-in the large build. It now marks the lanes above each hit with a log-depth
-prefix OR, which gives the same `hit_first` in the same cycle. The large-build
-`msl_frame` then has 23,650 cells and a worst slack of 1033.5 ps. The small build
-was synthesized after the fix (699.5 ps). Both tables show `msl_frame` after
-the fix, and the large-build total before it.
-
 | Build | Module | Startpoint | Endpoint | Slack (ps) | Planned change |
 |---|---|---|---|---|---|
-| Large | `msl_demap_llr` | `metric_s4[8][5]` | `part_s5[10][74]` | -1055.2 | Form each group minimum and the set minimum as a balanced tree of three compare-select levels instead of a chain of eight. The minimum does not depend on the order, so the LLRs and the latency stay the same. |
-| Small | `msl_demap_llr` | `metric_s4[1][19]` | `part_s5[0][108]` | -968.0 | The same change. |
-| Large | `msl_demap` | a register whose name is lost in mapping | `dmp_member_c4` of `msl_demap_llr` | -1137.0 | The member mask enters the same chain of minimums, and the lane needs it 3.0 ns ahead of the clock, so the same change fixes it. |
-| Large | `msl_equalizer` | read address of `u_rad_ram` | a flop and `raddr_in` of the `u_hist_ram` macros | -1050.9 | One unbuffered inverter takes 2.4 ns on this net, because modules under 20,000 cells are timed without buffering. Buffer every module in the flow before the RTL is judged. |
-| Small | `msl_equalizer` | the same net | the same endpoints | -1047.9 | The same change. |
-| Both | `msl_fft_bfly`, 7 of the 512 constant twiddles | `b_re` or `b_im` input | product register | -91.3 (worst) | A constant product tree with the 80 ps input delay is deeper than the general Booth array. Map the constant products without Booth encoding, and if that is not enough, register `b` ahead of the multiply. |
+| Large | `msl_fft_bfly`, twiddle 0x3F6B, 0xF763, SHIFT 0 | `b_re` | `prod_*_s1` | -230.1 | Split each 16x16 product into two 16x8 halves (twiddle high and low byte), register both in stage 1 and add them in the stage 2 combine, which then sums four terms per output instead of two. The latency and every output stay the same. |
+| Both | `msl_fft_bfly`, twiddle 0x3CC5, 0xEBED, SHIFT 1 | `b_im` | `prod_*_s1` | -144.3 | The same change. |
+| Large | `msl_fft_bfly`, twiddle 0x367D, 0xDE6D, SHIFT 1 | `b_im` | `prod_*_s1` | -86.3 | The same change. |
+| Large | `msl_fft_bfly`, twiddle 0x3F6B, 0xF763, SHIFT 1 | `b_im` | `prod_*_s1` | -8.6 | The same change. |
+
+Each of these paths is a constant product whose final carry-propagate adder
+Yosys maps as a ripple of about 20 OA21 cells. The other 508 constant
+butterflies meet the clock with at least 293 ps of slack.
+
+The following paths of earlier runs are fixed.
+
+| Build | Module | Earlier slack (ps) | Change | Slack now (ps) |
+|---|---|---|---|---|
+| Large | `msl_frame` | -225.6 | The first lane with a sync-word hit is marked by a log-depth prefix OR instead of a 128-bit subtraction (`hit_any - 1`). | not run yet |
+| Large | `msl_demap_llr` | -1055.2 | The group minimums and the set minimum are balanced trees of compare-selects instead of a chain of eight. | 356.0 |
+| Small | `msl_demap_llr` | -968.0 | The same change. | 436.1 |
+| Large | `msl_demap` | -1137.0 | The member mask enters the same minimum trees. | not run yet |
+| Small | `msl_demap` | -1809.9 | The same change. | not run yet |
+| Large | `msl_equalizer` | -1050.9 | None in the RTL. The path was one unbuffered inverter on the read address of `u_rad_ram`, and every module is now buffered before timing. | not run yet |
+| Small | `msl_equalizer` | -1047.9 | The same. | 234.7 |
 
 ### Modules without a result
 
-| Build | Module | Instances | State | Planned change |
+| Build | Module | Cells | State | Planned change |
 |---|---|---|---|---|
-| Both | `msl_ing_lane` | 4 | Yosys ran out of its 5 GB (large after 619 s and 1,387 s in two runs, small after 290 s). | The integer skew select `window[(n_tap+HIST-3-skew_int)*W_ADC+:W_ADC]` becomes one shifter over the whole 2,216-bit window for each of the 259 taps. Shift the window once, or select each tap from its own 18-sample slice, which gives the same taps. |
-| Small | `msl_ing_gs` | 2 | Not run to completion. The large-build module took 1,425 s of the 1,500 s limit. | Move the per-sample correction and gain products into a sample module that the flow maps once. |
-
-The units that contain these modules (`msl_ingest`), the FFT stages and
-cores, `msl_cdc`, `msl_cdc_ted` and `msl_top` are timed after their lanes and
-have no timing result yet, so the build totals leave out `msl_ing_lane` and
-the slack column shows "not timed" for them.
+| Both | `msl_cdc_ted` | 226,314 large, 171,394 small | Synthesized. Timing did not finish in 12 minutes. OpenROAD spends the time seeding arrivals at the 32,768 input ports (16,384 small), most of them FFT bins that the detector never reads. | Give `msl_cdc_ted` only the roll-off bins it reads (4 x 49 bins large, 4 x 37 small), selected by wiring in `msl_cdc`, so that the module has about 6,300 input bits (4,700 small). The sums and the latency stay the same. |
+| Both | `msl_fft_stage`, `msl_fft_core`, `msl_top` | 2, 0, 12 | Not timed, wiring between lanes only (see above). | None. |
+| Both | `msl_cdc` | | Not finished by the time of this table. The run goes on. | |
+| Both | `msl_demap` | | Not finished by the time of this table. The run goes on. | |
+| Large | `msl_equalizer` | | Not finished by the time of this table. The run goes on. | |
+| Both | `msl_frame` | | Not finished by the time of this table. The run goes on. | |
+| Both | `msl_ing_gs` | | Not finished by the time of this table. The run goes on. | |
+| Both | `msl_ing_gs_sample` | | Not finished by the time of this table. The run goes on. | |
+| Both | `msl_ingest` | | Not finished by the time of this table. The run goes on. | |
+| Both | `msl_tim_nco` | | Not finished by the time of this table. The run goes on. | |
+| Both | `msl_timing` | | Not finished by the time of this table. The run goes on. | |
 
 Paths straight through a module were found only in the control modules:
-`msl_seq` (956 ps large, 974 ps small), `msl_regs` (633 ps and 740 ps),
-`msl_cpr_ctrl` (232 ps and 185 ps), `msl_monitor` (195 ps and 192 ps) and
-`msl_regs_apb` (181 ps).
+`msl_regs_apb` (175.1 ps large, 175.1 ps small), `msl_regs` (749.2 ps large, 864.9 ps small), `msl_seq` (1097.0 ps large, 1084.3 ps small), `msl_monitor` (177.1 ps large, 174.1 ps small) and `msl_cpr_ctrl` (261.4 ps large, 278.9 ps small).
 
 ### Run time
 
-No run of both builds has completed yet. The runs so far shared the machine
-with other jobs at a load of about 25 on 8 cores, with 3 tool runs at a time.
-They recorded 8,125 processor seconds in 215 Yosys and OpenSTA runs, and the
-largest run took 4.58 GB. The butterflies take about 2 minutes of wall time
-per batch of 32.
+No run of both builds has completed yet. The figures here come from two
+invocations on a machine at a load of about 24 on 8 cores, with 2 tool runs at
+a time. The first synthesized the butterflies, the Gram-Schmidt
+modules and most of the leaves, and was stopped when the FFT stages and
+`msl_cdc_ted` stalled in timing. The second (`--reuse`) kept those
+netlists, re-synthesized what had changed and timed everything again. Together
+they have taken 2 hours of wall time and at least 7,486 processor seconds in
+355 Yosys and OpenROAD runs, and the largest run took 2.82 GB.
 
 ## Known issues
 
