@@ -279,7 +279,8 @@ transfer ends with PSLVERR if any of them is refused.
      - Starts the cold-start sequence. Refused unless the sequencer is idle.
    * - 1
      - ``STOP``
-     - Returns the sequencer to idle and cancels a pending commit.
+     - Returns the sequencer to idle and cancels a pending commit. In idle
+       it changes nothing, and ``SEQ_STATUS.STEP_CYCLES`` keeps counting.
    * - 2
      - ``APPLY_NOW``
      - Stages the shadow set now and commits it on the next blocks.
@@ -545,14 +546,17 @@ Monitor registers
 -----------------
 
 Every ``MON_*`` counter is 32 bits and saturates at 2^32-1. ``CMD.CNT_CLEAR``
-sets them to zero, and events that reach a counter in the clear cycle are
-not counted. The EVM sums are 48 bits, split into ``_LO`` (bits 31:0) and
-``_HI`` (bits 47:32 in 15:0), at offsets 0x0C4 (``ERR_X``), 0x0CC
-(``ERR_Y``), 0x0D4 (``REF_X``) and 0x0DC (``REF_Y``), with ``_HI`` four bytes
-above ``_LO``. They hold the sums of the last complete interval until the
-next interval completes, and ``MON_EVM_COUNT`` counts the intervals. To read
-one consistent set, read ``MON_EVM_COUNT`` before and after the sums and
-repeat if it changed. ``CNT_CLEAR`` does not clear the sums. The SNR estimate for polarization X is
+reaches the counters in the cycle after its access cycle (a+2), like every
+command pulse. They read zero at the end of that cycle, and events that reach
+a counter in it are not counted. The EVM interval restarts in a+2 as well,
+after a ``CNT_CLEAR`` or a write of ``MON_INTERVAL``. The EVM sums are 48
+bits, split into ``_LO`` (bits 31:0) and ``_HI`` (bits 47:32 in 15:0), at
+offsets 0x0C4 (``ERR_X``), 0x0CC (``ERR_Y``), 0x0D4 (``REF_X``) and 0x0DC
+(``REF_Y``), with ``_HI`` four bytes above ``_LO``. They hold the sums of the
+last complete interval until the next interval completes, and
+``MON_EVM_COUNT`` counts the intervals. To read one consistent set, read
+``MON_EVM_COUNT`` before and after the sums and repeat if it changed.
+``CNT_CLEAR`` does not clear the sums. The SNR estimate for polarization X is
 ``REF_X / ERR_X``.
 
 Shadow settings

@@ -87,7 +87,9 @@ write the shadows, then write the superframe number T to ``COMMIT_SF``. The
 arm is accepted at the end of its access cycle when none of the refusal
 reasons of the register specification applies. Let d = T - ``sf`` modulo
 2^32 in the access cycle. The arm needs 1 <= d <= 2^31-1, and when d = 1 it
-also needs ``bidx`` < DP_BIDX.
+also needs ``bidx`` < DP_BIDX. A refused arm is a sequencer event in its
+access cycle, so ``IRQ_STATUS.COMMIT_REFUSED`` is set at the end of the
+cycle after it and ``irq`` follows one cycle later.
 
 An accepted commit is pending until its decision point, the cycle in which
 the timer shows superframe T-1 and block index DP_BIDX. In that cycle
@@ -114,8 +116,8 @@ the first block of superframe T. Relative to C:
    * - C
      - ``seq_tag`` carries ``TAG_COMMIT`` and the new ``TAG_EPOCH``
    * - C + L_PIPE
-     - Last cycle of travel. ``IRQ_STATUS.COMMIT_DONE`` is set at the end
-       of the next cycle.
+     - Last cycle of travel. The end of travel is a sequencer event, so
+       ``IRQ_STATUS.COMMIT_DONE`` is set at the end of the next cycle.
 
 The commit is staged from D+1 to C and travelling from C+1 to C+L_PIPE.
 These cycles are counted from D and do not follow the timer, so a re-phase
@@ -157,6 +159,9 @@ evaluates, in this order:
    holds, go to the next step.
 #. Timeout: if the counter is at least ``TIMEOUT``, go to the timeout
    return step and count a timeout.
+
+``STOP`` in idle changes nothing. The sequencer stays in idle and its step
+counter keeps counting.
 
 .. list-table::
    :header-rows: 1
@@ -339,12 +344,17 @@ The EVM accumulators sum ``cpr_evm_err_x``, ``cpr_evm_err_y``,
 added, the four sums are copied to the ``MON_EVM_*`` registers,
 ``MON_EVM_COUNT`` increments and ``IRQ_STATUS.EVM_READY`` is set. All three
 load at the end of cycle c+2 when the last valid input is on the ports in
-cycle c. The next interval starts with the next valid input. Writing
-``MON_INTERVAL`` or ``CMD.CNT_CLEAR`` discards the partial sums and starts
-a new interval, and a valid input in the cycle the restart reaches the
-monitor is discarded as well. ``CNT_CLEAR`` zeroes ``MON_EVM_COUNT`` but
-leaves the sums of the last complete interval. A value of zero stops
-accumulation.
+cycle c. The next interval starts with the next valid input.
+
+Writing ``MON_INTERVAL`` or ``CMD.CNT_CLEAR`` in access cycle a restarts
+the interval. The restart reaches the monitor in a+2, like every command
+pulse, and the counters clear at the end of that cycle. It discards the
+partial sums and the registered input of port cycle a+1, and the new
+interval sums the valid inputs on the ports from cycle a+2 on. An interval
+whose copy would load at the end of a+2 is discarded as well. The new
+``MON_INTERVAL`` value applies from a+2, and a value of zero stops
+accumulation. ``CNT_CLEAR`` zeroes ``MON_EVM_COUNT`` but leaves the sums of
+the last complete interval.
 
 Register interface and resets
 -----------------------------

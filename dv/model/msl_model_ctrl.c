@@ -121,6 +121,7 @@ struct msl_ctrl_model {
   /* Direct registers and command pulses */
   uint32_t irq_status;
   uint32_t irq_enable;
+  uint32_t seq_irq;
   uint32_t seq_step[8];
   int tim_delay;
   int tim_phase;
@@ -163,7 +164,11 @@ struct msl_ctrl_model {
   int mon_evm_valid;
   uint64_t evm_acc[4];
   uint64_t evm_reg[4];
+  uint64_t evm_done[4];
+  int evm_capture;
   uint32_t evm_in_interval;
+  int cnt_clear;
+  int evm_restart;
 };
 
 static int ctrl_latency_cdc(int p) { return p == 128 ? 59 : p == 64 ? 53 : 47; }
@@ -220,6 +225,7 @@ static void core_reset(msl_ctrl_model_t *model) {
   model->prev_writable = 1;
   model->irq_status = 0;
   model->irq_enable = 0;
+  model->seq_irq = 0;
   for (k = 0; k < 8; k++) model->seq_step[k] = CTRL_STEP_RESET;
   model->tim_delay = 0;
   model->tim_phase = 0;
@@ -256,7 +262,11 @@ static void core_reset(msl_ctrl_model_t *model) {
   model->mon_evm_valid = 0;
   memset(model->evm_acc, 0, sizeof(model->evm_acc));
   memset(model->evm_reg, 0, sizeof(model->evm_reg));
+  memset(model->evm_done, 0, sizeof(model->evm_done));
+  model->evm_capture = 0;
   model->evm_in_interval = 0;
+  model->cnt_clear = 0;
+  model->evm_restart = 0;
 }
 
 /* Commit phase, counted in cycles from the stage event */
@@ -645,7 +655,9 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
   int action = 0, action_err = 0, refused = 0;
   uint32_t action_data = 0;
   uint32_t irq_set = 0;
+  uint32_t seq_set = 0;
   uint32_t irq_view;
+  uint32_t interval;
   int cancel_commit = 0, cancel_irq = 0;
   int decision, writable;
   int next_step, next_counter, entered;
@@ -661,6 +673,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
 
   memset(&req, 0, sizeof(req));
   irq_view = model->irq_status & model->irq_enable;
+  interval = model->mon_interval;
 
   /* Bus group: response cycle and request capture */
   if (in->bus_rst_n) {
@@ -730,7 +743,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
       cancel_irq = 1;
     }
     next_step = STEP_IDLE;
-    entered = 1;
+    entered = model->step != STEP_IDLE;
     if (req.start) refused = 1;
   } else if (model->step == STEP_IDLE) {
     if (req.start) {
@@ -751,7 +764,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
       entered = 1;
       if (ret != model->step) {
         lol_event = 1;
-        irq_set |= 1u << IRQ_LOCK_LOST;
+        seq_set |= 1u << IRQ_LOCK_LOST;
       }
     } else {
       uint32_t reg = model->step < STEP_LOCKED ? step_register(model, model->step) : 0;
@@ -762,7 +775,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
         align_event = 1;
         model->delay_adj = in->frm_align_dir ? -2 : 2;
         model->delay_adj_en = 1;
-        irq_set |= 1u << IRQ_ALIGN_STEP;
+        seq_set |= 1u << IRQ_ALIGN_STEP;
       }
       switch (model->step) {
         case STEP_CD:
@@ -809,7 +822,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
         next_step = timeout_return(model->step);
         entered = 1;
         timeout_event = 1;
-        irq_set |= 1u << IRQ_TIMEOUT;
+        seq_set |= 1u << IRQ_TIMEOUT;
       }
     }
   }
@@ -847,7 +860,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
       code = 5;
     if (code) {
       model->refuse = code;
-      irq_set |= 1u << IRQ_COMMIT_REFUSED;
+      seq_set |= 1u << IRQ_COMMIT_REFUSED;
       refused = 1;
     } else {
       arm_ok = 1;
@@ -860,7 +873,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
     int span = commit_span(model);
     if (model->since_stage == span - 1) model->epoch ^= 1;
     if (model->since_stage == span + model->l_pipe) {
-      irq_set |= 1u << IRQ_COMMIT_DONE;
+      seq_set |= 1u << IRQ_COMMIT_DONE;
       model->since_stage = 0;
       model->stage_now = 0;
     } else {
@@ -874,7 +887,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
     model->stage_now = 0;
   } else if (cancel_commit) {
     model->pending = 0;
-    if (cancel_irq) irq_set |= 1u << IRQ_COMMIT_CANCELLED;
+    if (cancel_irq) seq_set |= 1u << IRQ_COMMIT_CANCELLED;
   }
   if (req.apply_now && !refused) {
     memcpy(model->staging, model->shadow, sizeof(model->staging));
@@ -894,7 +907,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
     if (next_step < STEP_TRACK) model->aligned = 0;
     if (next_step == STEP_TRACK && model->step == STEP_ALIGN) model->aligned = 1;
     if (next_step == STEP_LOCKED) {
-      irq_set |= 1u << IRQ_LOCKED;
+      seq_set |= 1u << IRQ_LOCKED;
       if (model->locked_seen) relock_event = 1;
       model->locked_seen = 1;
       model->first_lock = 1;
@@ -930,10 +943,15 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
   {
     static const int counter_of[4] = {MON_LOCK_LOSS, MON_RELOCK, MON_ALIGN, MON_TIMEOUT};
     uint32_t *c = model->counters;
-    int clear = req.cnt_clear;
+    int clear = model->cnt_clear;
+    int restart = model->cnt_clear || model->evm_restart;
+
+    /* The relock history is cleared in the access cycle, one cycle ahead of the counters,
+       because the relock decision is taken one cycle before the event reaches its counter. */
+    if (req.cnt_clear) model->locked_seen = 0;
+
     if (clear) {
       memset(c, 0, sizeof(model->counters));
-      model->locked_seen = 0;
     } else {
       for (k = 0; k < 4; k++)
         if ((model->mon_sat >> k) & 1) c[MON_SAT0 + k] = sat_add32(c[MON_SAT0 + k], 1);
@@ -956,21 +974,32 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
     model->seq_events[2] = align_event;
     model->seq_events[3] = timeout_event;
 
-    /* EVM interval */
-    if (clear || req.evm_restart) {
+    /* Publish the interval completed last cycle */
+    if (model->evm_capture && !restart) {
+      memcpy(model->evm_reg, model->evm_done, sizeof(model->evm_reg));
+      c[MON_EVM_COUNT] = sat_add32(c[MON_EVM_COUNT], 1);
+      irq_set |= 1u << IRQ_EVM_READY;
+    }
+    model->evm_capture = 0;
+
+    /* Sum the EVM interval */
+    if (restart) {
       memset(model->evm_acc, 0, sizeof(model->evm_acc));
       model->evm_in_interval = 0;
-    } else if (model->mon_interval != 0 && model->mon_evm_valid) {
+    } else if (interval != 0 && model->mon_evm_valid) {
       for (k = 0; k < 4; k++) model->evm_acc[k] = sat_add48(model->evm_acc[k], model->mon_evm[k]);
       model->evm_in_interval++;
-      if (model->evm_in_interval >= model->mon_interval) {
-        memcpy(model->evm_reg, model->evm_acc, sizeof(model->evm_reg));
+      if (model->evm_in_interval >= interval) {
+        memcpy(model->evm_done, model->evm_acc, sizeof(model->evm_done));
         memset(model->evm_acc, 0, sizeof(model->evm_acc));
         model->evm_in_interval = 0;
-        c[MON_EVM_COUNT] = sat_add32(c[MON_EVM_COUNT], 1);
-        irq_set |= 1u << IRQ_EVM_READY;
+        model->evm_capture = 1;
       }
     }
+
+    /* Commands reach the monitor one cycle after the access */
+    model->cnt_clear = req.cnt_clear;
+    model->evm_restart = req.evm_restart;
   }
 
   /* Register the monitor inputs */
@@ -985,10 +1014,11 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
   model->mon_evm[3] = in->cpr_evm_ref_y;
   model->mon_evm_valid = in->cpr_evm_valid & 1;
 
-  /* Interrupt status, set wins over clear */
+  /* Interrupt status, set wins over clear, sequencer events one cycle late */
   if (writable && !model->prev_writable) irq_set |= 1u << IRQ_CD_WRITABLE;
   model->prev_writable = writable;
-  model->irq_status = (model->irq_status & ~(uint32_t)req.irq_clear) | irq_set;
+  model->irq_status = (model->irq_status & ~(uint32_t)req.irq_clear) | irq_set | model->seq_irq;
+  model->seq_irq = seq_set;
   model->irq_out = irq_view != 0;
 
   /* Response flops */
