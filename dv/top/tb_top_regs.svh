@@ -753,17 +753,17 @@ task automatic counter_expect(input string name, input longint expected);
                                                                  name, value, expected));
 endtask
 
-// Counter against the model's frame events between the clear and this read. The clear acts at
-// the end of its access cycle and a read samples in its access cycle, so port events from
-// two cycles after the clear setup to the read setup are counted. Totals lag the ports by a
-// cycle.
+// Counter against the model's frame events between the clear and this read. The clear reaches
+// the counters in the cycle after its access cycle and a read samples in its access cycle, so
+// port events from three cycles after the clear setup to the read setup are counted. Totals
+// lag the ports by a cycle.
 task automatic counter_window(input string name, ref longint sums[$], input longint clear_key);
   int value;
   longint expected;
   read_value(map_offset_of(name), value);
-  expected = events_between(sums, clear_key + 3, last_key + 1);
+  expected = events_between(sums, clear_key + 4, last_key + 1);
   $display("[%0d] %s reads %0d, the model's frame unit gives %0d (ports from cycle %0d to %0d)",
-           cycle, name, value, expected, clear_key + 2, last_key);
+           cycle, name, value, expected, clear_key + 3, last_key);
   expect_that(expected >= 0 && longint'(unsigned'(value)) == expected,
               $sformatf("%s reads %0d, %0d expected", name, value, expected));
 endtask
@@ -907,7 +907,7 @@ endtask
 
 // First valid block of the model whose EVM sums make up the readout, -1 when none does. The
 // interval restarted by a write set up in cycle key starts with the CPR outputs of cycle
-// key + 2, so that block is the one expected.
+// key + 3, so that block is the one expected.
 function automatic int evm_window_start(input longint sums[4]);
   longint total[4];
   int blocks = evm_cycles.size();
@@ -926,7 +926,7 @@ function automatic int evm_window_start(input longint sums[4]);
 endfunction
 
 function automatic int evm_expected_start(input longint key);
-  foreach (evm_cycles[i]) if (evm_cycles[i] >= key + 2) return i;
+  foreach (evm_cycles[i]) if (evm_cycles[i] >= key + 3) return i;
   return -1;
 endfunction
 
@@ -980,7 +980,7 @@ task automatic snr_point(input int format, input real esn0_db);
   expected_first = evm_expected_start(restart_key);
   model_first = evm_window_start(model_sums);
   $display("[%0d] EVM interval restarted in cycle %0d starts with the CPR outputs of cycle %0d, %0d in the model, %0d expected",
-           cycle, restart_key + 2, first >= 0 ? evm_cycles[first] : -1,
+           cycle, restart_key + 3, first >= 0 ? evm_cycles[first] : -1,
            model_first >= 0 ? evm_cycles[model_first] : -1,
            expected_first >= 0 ? evm_cycles[expected_first] : -1);
   expect_that(first >= 0, "EVM sums are not the sum of one interval of the model's CPR outputs");
