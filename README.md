@@ -81,6 +81,7 @@ make lint elab formal test mutants
 | `make formal` | SymbiYosys proofs of the sequencer and the commit registers |
 | `make test` | Every test of `dv/tests.list`, both full-width builds included |
 | `make sim TEST="name ..."` | The named tests |
+| `make longtest [TEST="name ..."]` | The long top-level runs of `dv/long_tests.list` outside CI: acquisition at every offset and clock case, relocks and closed loops at full width, and the reconfiguration cases that move residual dispersion |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy, with the passing runs of `make test` as baselines when both run in one command |
 | `make accuracy` | The fixed-point receiver model against its floating-point twin, both builds, with SciPy's erfc theory |
 | `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds |
