@@ -43,9 +43,10 @@ sits in ``msl_cpr_cov`` inside the separately compiled PCPE estimator.
 
 ``dv/run_tests.sh`` groups the tests by testbench build, starts the top-level
 and widest builds first, runs up to half as many builds side by side as there
-are jobs (two compile jobs each, at least two builds), and runs each build's
-tests as soon as it is ready, as many at a time as the build had compile
-jobs. Verilator verilates the hierarchical blocks one after another before
+are jobs (two compile jobs each, at least two builds, and twice that for a
+top-level build), and runs each build's tests as soon as it is ready, half as
+many at a time as there are jobs, or as many as the build had compile jobs
+where that is more. Verilator verilates the hierarchical blocks one after another before
 the C++ build starts, because with ``-j`` its make rules can verilate one block
 twice at the same time and leave a partial block library (a link failure of
 ``tb_cpr`` was traced to this). The cycle code of the top-level testbench is
@@ -57,9 +58,9 @@ memory and processor time of every build and run.
 
 The figures below come from one run of ``.ci/run`` on a clean clone, on an
 8-core machine with nothing else running (``make test`` with ``JOBS=8``, so
-four builds side by side with two compile jobs each). The builds took
-8,930 processor seconds of the 14,614 that the whole run used, and the test
-phase took 2,350 s of wall time.
+four builds side by side with two compile jobs each, four for a top-level
+build). The builds took 8,730 processor seconds of the 20,755 that the whole
+run used, and the test phase took 2,421 s of wall time.
 
 .. list-table:: Testbench builds of one ``.ci/run`` (``make test``)
    :header-rows: 1
@@ -71,208 +72,208 @@ phase took 2,350 s of wall time.
      - Peak memory (MB)
    * - ``tb_top``
      - large
-     - 1,417
-     - 2,357
-     - 2,786
+     - 1,160
+     - 2,528
+     - 2,902
    * - ``tb_top``
      - small
-     - 660
-     - 1,117
-     - 1,324
+     - 544
+     - 1,241
+     - 1,579
    * - ``tb_top``
      - P = 32
-     - 451
-     - 771
-     - 790
+     - 486
+     - 877
+     - 1,632
    * - ``tb_fft``
      - large
-     - 269
-     - 389
+     - 227
+     - 318
      - 1,001
    * - ``tb_equalizer``
      - large
-     - 161
-     - 257
-     - 535
+     - 147
+     - 211
+     - 534
    * - ``tb_cdc``
      - large
-     - 459
-     - 643
-     - 1,924
+     - 630
+     - 599
+     - 1,923
    * - ``tb_cdc_ted``
      - large
+     - 302
      - 371
-     - 483
-     - 1,925
+     - 1,924
    * - ``tb_ctrl``
      - large
-     - 29
-     - 49
+     - 24
+     - 38
      - 424
    * - ``tb_ingest``
      - large
-     - 55
-     - 91
-     - 372
+     - 50
+     - 83
+     - 312
    * - ``tb_freq``
      - large
-     - 47
-     - 76
+     - 36
+     - 59
      - 383
    * - ``tb_timing``
      - large
-     - 47
-     - 69
+     - 35
+     - 53
      - 341
    * - ``tb_frame``
      - large
-     - 72
-     - 118
-     - 389
+     - 70
+     - 100
+     - 390
    * - ``tb_cpr``
      - large
-     - 105
-     - 181
-     - 1,065
+     - 104
+     - 153
+     - 1,155
    * - ``tb_reset``
      - large
-     - 6
-     - 6
+     - 5
+     - 4
      - 173
    * - ``tb_demap``
      - large
-     - 41
-     - 72
+     - 39
+     - 55
      - 389
    * - ``tb_fft``
      - small
-     - 113
-     - 173
+     - 90
+     - 129
      - 464
    * - ``tb_equalizer``
      - small
-     - 79
-     - 125
-     - 352
+     - 67
+     - 101
+     - 351
    * - ``tb_cdc``
      - small
-     - 197
-     - 300
-     - 887
+     - 196
+     - 262
+     - 886
    * - ``tb_cdc_ted``
      - small
-     - 145
-     - 212
-     - 876
+     - 134
+     - 177
+     - 877
    * - ``tb_ctrl``
      - small
-     - 23
-     - 42
+     - 27
+     - 39
      - 424
    * - ``tb_ingest``
      - small
-     - 36
-     - 60
-     - 380
+     - 40
+     - 56
+     - 310
    * - ``tb_freq``
      - small
-     - 34
-     - 56
+     - 32
+     - 48
      - 381
    * - ``tb_timing``
      - small
-     - 29
-     - 49
+     - 30
+     - 42
      - 304
    * - ``tb_frame``
      - small
-     - 50
-     - 86
+     - 45
+     - 70
      - 383
    * - ``tb_cpr``
      - small
-     - 79
-     - 138
-     - 1,065
+     - 88
+     - 139
+     - 1,155
    * - ``tb_demap``
      - small
      - 39
-     - 65
+     - 59
      - 388
    * - ``tb_fft``
      - P = 32
-     - 57
-     - 93
+     - 67
+     - 97
      - 355
    * - ``tb_equalizer``
      - P = 32
-     - 72
-     - 121
-     - 697
+     - 69
+     - 99
+     - 696
    * - ``tb_cdc``
      - P = 32
-     - 92
-     - 140
+     - 93
+     - 118
      - 417
    * - ``tb_ctrl``
      - P = 32
-     - 21
-     - 37
+     - 22
+     - 40
      - 424
    * - ``tb_ingest``
      - P = 32
-     - 28
+     - 35
      - 48
-     - 381
+     - 308
    * - ``tb_freq``
      - P = 32
-     - 57
-     - 93
+     - 65
+     - 85
      - 1,466
    * - ``tb_timing``
      - P = 32
-     - 23
-     - 39
+     - 24
+     - 35
      - 304
    * - ``tb_model``
      - P = 32
-     - 17
-     - 31
-     - 309
+     - 20
+     - 28
+     - 308
    * - ``tb_model_symbol``
      - P = 32
      - 4
      - 5
-     - 155
+     - 154
    * - ``tb_frame``
      - P = 32
-     - 38
-     - 68
+     - 36
+     - 64
      - 438
    * - ``tb_cpr``
      - P = 32
-     - 134
-     - 195
-     - 3,232
+     - 192
+     - 232
+     - 4,361
    * - ``tb_demap``
      - P = 32
      - 35
-     - 59
+     - 52
      - 425
    * - ``tb_model_rx``
      - P = 32
-     - 5
-     - 5
+     - 4
+     - 4
      - 154
    * - ``tb_ram``
-     - P = 32, macros
-     - 5
-     - 5
+     - P = 32 with macros
+     - 6
+     - 6
      - 197
    * - ``tb_acquire``
      - P = 32
+     - 4
      - 5
-     - 6
      - 154
 
 A top-level QPSK run from cold start simulates about 9,300 cycles at
@@ -319,47 +320,74 @@ Cases
      - Test
      - Status
    * - Format switch in the same superframe as a cycle slip
-     - ``frame_switch_p32``, ``frame_switch_small``, ``frame_switch_large``
-     - passing at unit level, top level not built
+     - ``frame_switch_*`` (unit) and ``top_slip_switch_*`` (top level,
+       QPSK to 32QAM on a noise-free channel with slips in the switch
+       superframe)
+     - unit passing. At the top level every slip is corrected and counted
+       and every block carries the new format, but 10 to 30% of the 32QAM
+       symbols of the first two superframes are in error, with or without
+       slips (known failure)
+   * - Cycle slips injected by the channel, corrected from the next pilot on
+       and counted
+     - ``top_slips_p32``, ``top_slips_small``, ``top_slips_large`` (quadrant
+       steps on one or both polarizations, two in one block included)
+     - see the README
    * - Window change with the covariance sums mid-window
      - ``cpr_window_*`` and ``cpr_pairs_*`` (all 64 ordered pairs of old and
        new A in every format)
      - passing, except ``cpr_pairs_small`` (known failure, phase quality)
    * - 32QAM symbol exactly on L
-     - ``cpr_limit_p32``, ``cpr_limit_small``, ``cpr_limit_large``
-     - passing
-   * - Frequency offset at the range edge
-     - ``freq_coarse_edge_p32`` and ``freq_coarse_*`` (unit). Whole
-       receiver not built.
-     - unit passing
+     - ``cpr_limit_*`` and ``cpr_limit_exact_*`` (every lane on L, one below
+       and one above, also through truncation and the mask); at the top
+       level the estimator inputs of ``top_slip_switch_*`` reach L exactly
+       while the constellation settles after the switch (22 of 46,592 in the
+       large build)
+     - passing in the PCPE testbench
+   * - Frequency offset at the range edge, with a format change
+     - ``freq_coarse_edge_p32`` and ``freq_coarse_*`` (unit);
+       ``top_acquire_*`` at +/-2.5 GHz and ``top_reconfig_plus_*``,
+       ``top_reconfig_minus_*`` (format and bank change at +/-2.5 GHz)
+     - see the README
    * - ADC saturation bursts during a bank swap
-     - ``cdc_p32`` and ``cdc_p32_b`` (full-scale bursts across swaps).
-       ``cdc_small`` and ``cdc_large`` have not run.
-     - passing at P = 32
+     - ``cdc_*`` (full-scale bursts across swaps) and ``top_reconfig_*``
+       (ADC gain raised four times on the 8 blocks around a swap)
+     - see the README
    * - Bank writes between arming and the swap at the multiplier
      - ``ctrl_cd_bank``
      - passing
    * - Detector gain at +/-2.5 GHz with dispersion-only banks
      - ``cdc_ted_small``, ``cdc_ted_large``
-     - not run (build time)
+     - passing
    * - Bank change at both offset limits with the delay-keeping phase
-     - Top-level swap at +2.5 GHz and -2.5 GHz, lock kept
-     - not built
+     - ``top_reconfig_plus_*``, ``top_reconfig_minus_*`` (bank written with
+       the delay-keeping phase at the offset read from ``FRQ_EST``)
+     - see the README
    * - Reset of one group alone, in mid-traffic, access in the first cycle
        after release
-     - ``reset_sync``, ``ctrl_reset_core``, ``ctrl_reset_bus``;
-       ``top_reset_core_p32``, ``top_reset_bus_p32`` have not run
-     - passing at unit level
+     - ``reset_sync``, ``ctrl_reset_core``, ``ctrl_reset_bus``,
+       ``top_reset_core_*``, ``top_reset_bus_*``
+     - passing
    * - Late commit after a counter wrap
      - ``ctrl_commit``
      - passing
    * - AXI4-Stream held beat, drops, gap flag and fixed latency
-     - ``demap_p32``; ``top_backpressure_p32`` has not run
-     - passing at unit level
+     - ``demap_*``, ``top_backpressure_*``
+     - passing
    * - End-to-end QPSK on a clean channel, bit-exact LLRs, zero bit errors,
        latency
      - ``top_e2e_p32``, ``top_e2e_small``, ``top_e2e_large``
-     - passing at P = 32, the shipped builds not yet run
+     - passing
+   * - Format, window and bank change at a named superframe, cancel and
+       apply-now, BER of the superframe after the boundary within 1.5 times
+       the steady state
+     - ``top_reconfig_p32``, ``top_reconfig_small``, ``top_reconfig_large``
+     - see the README
+   * - Relock after loss of signal, loss of frame and a timing range error;
+       X and Y exchanged; one-symbol timing slips; skew change at a commit
+     - ``top_loops_*`` (every case at P = 32, and convergence and the
+       exchanged case at full width, in ``make test``; the other full-width
+       cases in ``make longtest``)
+     - see the README
 
 Whole-receiver accuracy
 -----------------------

@@ -92,8 +92,9 @@ come from the bit-exact C model in `dv/model/` over DPI. The channel generator
 is in `dv/channel/`. Verilator compiles the repeated modules once each as
 hierarchical blocks (`dv/verilator/hier.vlt`), so the full-width builds are
 simulated without RTL changes. One clean `.ci/run` of the whole test command
-took 3,551 s on 8 otherwise idle cores: 600 s for the package install, lint,
-elaboration and formal, 2,350 s for `make test` and 599 s for `make mutants`.
+took 3,304 s on 8 otherwise idle cores: 430 s for the package install, lint,
+elaboration and formal, 2,421 s for the 154 tests of `make test` and 453 s for
+`make mutants`.
 `.ci/run` installs the Debian packages it needs
 (`time`, `ccache`, `python3-numpy`, `python3-scipy`) and runs the test command
 with the system Python, which has SciPy. Verilator 5.052, slang, Yosys with
@@ -114,12 +115,22 @@ the whole localparam set of its build, so unused parameters are waived.
 | Cold start of the chained model, +2.5 GHz, 20 ppm, every impairment | 1,851,264 symbols large, 687,744 small (limit 2,000,000), BER after lock 2.35e-3 and 2.16e-3 | `acquire_large`, `acquire_small`, `make test` |
 | Relock after a timing range error, chained model, -2.5 GHz | 1,662,336 symbols large, 664,704 small (limit 2,000,000) | `acquire_range_large`, `acquire_range_small`, `make test` |
 | Cold start with X and Y exchanged by the channel, chained model | 1,867,648 symbols large, 704,128 small, BER after lock 2.40e-3 and 3.48e-3 | `acquire_exchanged_large`, `acquire_exchanged_small`, `make test` |
+| Top-level cold start on the impaired channel (dispersion at the full span, polarization rotation, skew, +20 ppm, 200 kHz, Es/N0 near BER 1e-3) | small build 695,936, 695,936 and 720,512 symbols at -2.5, 0 and +2.5 GHz, large build 1,924,992 symbols at +2.5 GHz (limit 2,000,000); relock after a forced loss of frame 41,664, 33,472 and 41,664 symbols small, 58,752 large; BER after lock 2.52e-3, 2.95e-3 and 3.49e-3 small, 1.07e-2 large (see the known issues); every LLR and unit boundary equal to the chained model | `top_acquire_minus_small`, `top_acquire_zero_small` (`make longtest`), `top_acquire_small`, `top_acquire_large` (`make test`) |
+| Top-level timing loop at +20 and -20 ppm with a static timing phase of 0.4 sample, small build, +1 GHz | clock offset left after the integral path 0.112 and 0.015 ppm, NCO delay within -2 to 50 and -1 to 61 for the whole run, no range error | `top_acquire_clock_plus_small`, `top_acquire_clock_minus_small`, `make longtest` |
+| Reconfiguration at a named superframe, BER of the superframe after the boundary over the steady state (limit 1.5) | format 1.062, window 0.907, bank 1.202 at P = 32; format 1.135, window 0.979, bank 1.236 small; format 1.213, window 0.957, bank 1.146 large; at +2.5 and -2.5 GHz, with the bank written with the delay-keeping phase, format 1.127 and 1.124 and bank 1.232 and 1.271 small, format 1.177 and 1.278 and bank 1.156 and 1.171 large; each over 62,992 bits after the boundary against 503,936 in the steady state, QPSK to 16QAM at Es/N0 16 dB, with cancel, apply-now and a saturation burst across a bank swap in the same runs | `top_reconfig_*`, `make test` |
+| Cycle slips at the top level | 13 corrections for 16 injected quadrant steps, as the three-pilot vote predicts, counted alike by `MON_SLIP` and the frame unit, two slips in one block included; 0 bit errors outside the symbols before each correcting pilot in 79,236 (P = 32) and 112,592 (large) judged symbols | `top_slips_p32`, `top_slips_small`, `top_slips_large`, `make test` |
+| Relocks at the top level, P = 32, -1 GHz | after loss of signal 247,744 symbols, after loss of frame 57,280, after a timing range error 294,848; one-symbol timing slips corrected in both directions after 24,352 and 24,384 symbols; X and Y exchanged by the channel: one row swap, cold start 275,360 symbols (696,128 small) | `top_loops_signal_p32`, `top_loops_frame_p32`, `top_loops_range_p32`, `top_loops_slip_p32`, `top_loops_exchanged_p32`, `top_loops_exchanged_small`, `make test` |
+| Equalizer update loop at the top level, from the output block whose error updates the taps to the first output on the new taps | 53 cycles large, 54 small, 56 at P = 32 (limit 64), each equal to the specified figure, 17 of them from error to output | `top_loops_converge_large`, `top_loops_converge_small`, `top_loops_converge_p32`, `make test` |
+| Registers at the top level | every register of the map through the C header, PSLVERR cases, interrupt set, mask and clear, access in the first cycle after each reset, equal to the model | `top_regs_p32`, `top_regs_small`, `top_regs_large`, `make test` |
+| Monitor counters at the top level | pilot errors equal to the pilots the channel inverted, drops, saturation, loss of lock, relock, timeout, alignment and slip counts equal to the run's events, and every EVM sum equal to the model over the specified interval | `top_monitor_p32`, `top_monitor_small`, `top_monitor_large`, `make test` (known failures for the EVM SNR) |
+| QPSK through the whole receiver on the acceptance channel, after 4,096 blocks of decision-directed convergence | BER 4.2e-3 large at Es/N0 9 dB (theory 2.4e-3, 0.59 dB from it) over 251,968 bits, 3.13e-3 at P = 32 at 10 dB (theory 7.8e-4, 1.27 dB) over 94,488 bits, RTL and model equal bit for bit, latency 134 and 125 cycles | `top_fmt_qpsk_large`, `top_fmt_qpsk_p32`, `make test` |
 | CPR fixed-point penalty against its floating-point twin | at most 0.09 dB at BER 1e-2, every format, A = 96, 200 kHz | `model_cpr_accuracy`, `make test` |
-| Receiver model penalty against its floating-point twin, equalizer to LLRs, A = 96, 200 kHz | at most 0.21 dB at BER 1e-2 (32QAM, large build), every format in both builds (limit 0.3) | `make accuracy` |
+| Receiver model penalty against its floating-point twin, equalizer to LLRs, A = 96, 200 kHz | at most 0.21 dB at BER 1e-2 (32QAM, large build), every format in both builds (limit 0.3), from 40 scored superframes per Es/N0 point after 8,192 blocks of convergence (1.26 million bits per point for QPSK, 2.52 million for 16QAM, 3.15 million for 32QAM and 3.78 million for 64QAM), each BER with its 95% Wilson interval | `make accuracy` |
 | FFT against NumPy at N = 128 | worst error 1.34 LSB, rms 0.39 (bound 8.45 and 1.0) | `fft_p32`, `make test` |
 
-The penalties of `make accuracy` per format and build, with their 95%
-intervals, and every case of `make acquisition` are in `doc/verification.rst`.
+The method of `make accuracy` and every case of `make acquisition` are in
+`doc/verification.rst`. The per-format penalties and their 95% intervals are
+printed by `make accuracy` and are not copied into the documents.
 
 ## Synthesis and timing
 
@@ -366,23 +377,69 @@ they have taken 2 hours of wall time and at least 7,486 processor seconds in
 
 ## Known issues
 
-- `top_regs_p32` fails on two disagreements between RTL and model: one read
-  of the register sweep in cycle 3510 (model 0x00040000, RTL 0x0da60000) and
-  `irq` in cycle 26734 of the interrupt case (model 1, RTL 0). Neither is
-  diagnosed. `top_monitor_p32` runs into the 1,500 s limit of the runner. An
-  earlier run of it found `MON_PILOT_CNT` one below the model in every window
-  and an EVM SNR 2.5 dB below the channel's Es/N0, against a 1 dB limit that
-  the testbench chose and the specification does not give. The large-build
-  register and monitor tests are not written.
-- The P = 32 format tests (`top_fmt_*_p32`) agree with the model on every
-  unit boundary and every LLR, but fail their BER comparison. The RTL-side bit
-  counter of the top-level testbench counts 62 symbols more than the
-  model-side counter of the formats flow, so the two error counts differ
-  (QPSK 17,827 in 94,612 bits against 17,793 in 94,488). The BER of every
-  format is near 0.2, because both counters start at the first beat after
-  lock, before the equalizer has settled. `top_fmt_qam32_p32` does not lock
-  within its 60,000-cycle limit at Es/N0 20 dB. The same formats are not yet
-  run in the small and large builds.
+- The higher-order formats do not reach their BER at the top level. Every
+  run agrees with the chained model on every LLR and unit boundary, so this is
+  the receiver as specified and programmed, not an RTL fault. At P = 32,
+  `top_fmt_qam16_p32` has a BER of 1.46e-2 at Es/N0 17 dB (theory 5.8e-4),
+  `top_fmt_qam64_p32` 0.132 at 23 dB, and `top_fmt_qam32_p32` finds no
+  frame within 2,000,000 symbols at 20 dB. At 16 dB 16QAM reaches 5.24e-2
+  small and 1.08e-2 large (theory 1.8e-3), 32QAM at 19 dB reaches 0.21
+  small, and 32QAM and 64QAM find no frame within 2,000,000 symbols in the
+  large build. `top_fmt_qpsk_small` locks at 9 dB with a BER of about 0.2
+  and loses lock after 512 blocks, while the same flow passes in the large
+  build and at P = 32. The chained model shows the same
+  floor on a channel with AWGN alone: a single case of the acquisition
+  harness of `make acquisition` (`acquire P case format=F esn0=E linewidth=0
+  cd=0 ppm=0 theta=0 relock=0`) gives 16QAM at 22 dB a BER of 5.4e-4 large
+  and 2.4e-3 small, and QPSK at 14 dB 2.4e-5 large and 2.1e-4 small, where
+  theory is below 1e-6. The formats flow and the accuracy sweep differ in
+  the front end (ingest, timing loop and dispersion unit in the loop) and in
+  the time given to converge, so the timing loop and the slow decision-directed
+  convergence are the suspects. The formats flow accepts a BER up to the
+  theory at 1.0 dB below the run's Es/N0 plus 4 sigma. That allowance is the
+  testbench's, because the specification bounds only the fixed-point loss
+  against the floating-point twin (0.3 dB).
+- The monitor's EVM SNR levels off at 16 to 18.5 dB in every format, 1.2 to
+  9.5 dB below the decision-directed SNR of an ideal receiver at all but the
+  lowest Es/N0 of each format (`top_monitor_p32`, `top_monitor_small`,
+  `top_monitor_large`), against
+  a tolerance of 0.5 dB that the testbench states (the 0.3 dB fixed-point
+  budget plus the spread of the error sum) and the specification does not
+  give. The sums agree with the model exactly, so the floor is that of the
+  previous item.
+- After a commit from QPSK to 32QAM on a noise-free channel, 10 to 30% of
+  the 32QAM payload symbols of the first two superframes carry bit errors,
+  with or without slips in the switch superframe (`top_slip_switch_*`). The
+  slips in that superframe are corrected and counted correctly.
+- A bank change that moves residual dispersion from the equalizer into the
+  bank makes the equalizer re-adapt. At P = 32 the BER ratio of the
+  superframe after the change is 1.126 for one sample of residual moved,
+  1.669 for two (`top_reconfig_residual2_p32`) and 4.317 for four
+  (`top_reconfig_residual4_p32`), against 1.5. The registered reconfiguration
+  tests move one sample. The specification does not bound the residual that
+  a bank change may move.
+- The convergence flow (`top_loops_converge_*`) measures the update loop
+  and then fails. 16,000 cycles after lock at +1 GHz the frequency word is
+  still 34.3 MHz from the channel's offset in the large build, against a
+  1 MHz limit that the testbench sets and the specification does not give
+  (0.9 MHz small). In the small build and at P = 32 the flow goes on to a
+  carrier drift of 1e12 Hz/s, during which the frequency word runs away by
+  more than 1 GHz and the stream stops. This points at the frequency
+  unit's tracking, already the suspect of the BER after lock below.
+- `top_loops_cd_edge_p32` (`make longtest`) does not relock within 2,000,000
+  symbols after a carrier step from 0 to +2.5 GHz with full-span dispersion,
+  and a P = 32 cold start at -2.5 GHz also failed to find the frame, so the
+  P = 32 relock cases run at -1 GHz. The delay-tracking check of that case
+  was not reached.
+- The BER right after lock misses the testbench's 1e-2 in two top-level
+  acquisition runs. `top_acquire_large` (+2.5 GHz, +20 ppm) locks in
+  1,924,992 symbols, 4% inside the target, and relocks in 58,752, with a BER
+  of 1.07e-2 over four superframes from two superframes after lock (2.6e-3
+  after the relock). `top_acquire_plus_small` (`make longtest`, another
+  channel draw) locks in 695,936 symbols with 2.51e-2 (7.3e-3 after the
+  relock). The large-build sweep of `make longtest` (-2.5 and 0 GHz, both
+  clock cases) and every full-width case of `top_loops_*` in it have not
+  been run.
 - `cpr_pairs_small` agrees with the model on every block, but one short 32QAM
   segment at A = 32 reaches an error-to-reference ratio of 0.0217 against the
   testbench limit of 0.02, which is not a figure of the specification. The
@@ -390,13 +447,13 @@ they have taken 2 hours of wall time and at least 7,486 processor seconds in
 - The tests above are in `dv/known_failures.list`. They run in `make test`
   and do not fail it.
 - `.ci/run` does not fit 120 minutes on a 2-core machine. On 8 otherwise idle
-  cores its test phase took 2,350 s and lint, elaboration, formal and the
-  package install 600 s more, with 14,614 processor seconds in all and a
-  peak of 4.1 GB in one process. The mutants added 599 s of wall time and
-  3,319 processor seconds. On 2 cores the 17,933 processor seconds of the
-  whole run take at least 150 minutes, so a 2-core run was not tried. The three top-level testbench builds take 4,245 processor
+  cores it took 3,304 s and 20,755 processor seconds, of which the testbench
+  builds took 8,730 and the mutants 2,726, with a peak of 4.4 GB in one
+  process. On 2 cores that takes at least 173 minutes, so a 2-core run was
+  not tried. The three top-level testbench builds take 4,646 processor
   seconds of it, because Verilator 5.052 compiles the FFT cores flat in
-  every testbench that contains them.
+  every testbench that contains them, and the top-level runs take most of the
+  rest.
 - The large build acquires with a 7% margin (1.85 to 1.87 million symbols
   against 2,000,000), because the timing loop cannot hold a 20 ppm offset
   until the integral path has pulled in. A relock through the timing step,
@@ -412,11 +469,15 @@ they have taken 2 hours of wall time and at least 7,486 processor seconds in
   546,133 for +1 GHz, and the tracking removes the error only slowly while
   the equalizer taps rotate to follow it. The frequency unit's hand-over from
   the coarse estimate is therefore the first suspect.
-- The top-level RTL acquisition and closed-loop flows on an impaired channel,
-  the reconfiguration flows, and the formats in the small and large builds
-  are not written yet. Acquisition is shown on the chained model only.
 - `make synth` has not completed for either build (see "Synthesis and
-  timing"). Slacks are before placement and without wire parasitics.
+  timing"). Four constant-twiddle FFT butterflies miss 480 MHz by up to
+  230.1 ps in the large build (one of them, -144.3 ps, also in the small
+  build), `msl_cdc_ted` is not timed, and the FFT stages, FFT cores and
+  `msl_top` are counted but not timed. Slacks are before placement and
+  without wire parasitics.
+- Mutant m23 was proved equivalent with eqy before `msl_ing_gs` was split
+  into the estimator and a per-sample module. The mutated line is unchanged,
+  but the proof has not been rerun on the new structure.
 - `make coverage`, `make pnr` and formal proofs beyond the control unit are
   not built.
 - The m23 equivalence proof has run at P = 32 and in the small build. The
