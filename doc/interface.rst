@@ -181,6 +181,49 @@ leaves later, as described under "LLR output".
 
 The specification limit is 600 cycles.
 
+Receiver performance
+--------------------
+
+The figures below hold after acquisition, with the register settings of the
+acquisition flow, on AWGN plus Wiener phase noise of 200 kHz combined
+linewidth and a CPR window A = 96. The penalty is the extra Es/N0 that the
+receiver needs to reach a BER, against the theoretical BER of the format on
+AWGN with exact max-log demapping of the label table. The theory of QPSK,
+16QAM and 64QAM is that of Gray-coded square QAM, and the theory of 32QAM is
+the exact symbol-error integral of the cross constellation over its
+decision cells with the default 32QAM labels.
+
+.. list-table:: Implementation penalty budget at BER 1e-3
+   :header-rows: 1
+
+   * - Format
+     - Large build
+     - Small build
+   * - QPSK
+     - 1.0 dB
+     - 1.0 dB
+   * - 16QAM
+     - 1.0 dB
+     - 1.0 dB
+   * - 32QAM
+     - 1.5 dB
+     - 1.5 dB
+   * - 64QAM
+     - 1.5 dB
+     - not supported
+
+The receiver has no error floor. On the same channel the BER keeps falling
+with Es/N0 down to 1e-5 in every format of each build.
+
+The monitor's EVM SNR of a polarization, ``MON_EVM_REF`` over
+``MON_EVM_ERR``, measures the decision-directed SNR at the phase-recovery
+output. At every Es/N0 where the BER is between 1e-4 and 1e-2 it is at most
+0.5 dB above and at most the format's penalty budget plus 0.5 dB below the
+decision-directed SNR that an ideal receiver measures on the same channel
+(exact timing, frequency, dispersion and phase, the same slicer). The 0.5 dB
+covers the spread of one interval's sums and the decision errors at the
+lowest Es/N0.
+
 ADC input
 ---------
 
