@@ -475,15 +475,10 @@ they have taken 2 hours of wall time and at least 7,486 processor seconds in
   build), `msl_cdc_ted` is not timed, and the FFT stages, FFT cores and
   `msl_top` are counted but not timed. Slacks are before placement and
   without wire parasitics.
-- Mutant m23 was proved equivalent with eqy before `msl_ing_gs` was split
-  into the estimator and a per-sample module. The mutated line is unchanged,
-  but the proof has not been rerun on the new structure.
 - `make coverage`, `make pnr` and formal proofs beyond the control unit are
   not built.
-- The m23 equivalence proof has run at P = 32 and in the small build. The
-  large build splits into 557 partitions and was not run. No P = 32 test can
-  kill m24, because a P = 32 block holds one sub-block, so its row builds the
-  small frame testbench.
+- No P = 32 test can kill m24, because a P = 32 block holds one sub-block,
+  so its row builds the small frame testbench.
 - The whole-model accuracy starts at the equalizer input. Ingest, timing and
   dispersion compensation are not in that chain, so their rounding is not
   part of the figure.
