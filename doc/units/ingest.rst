@@ -173,8 +173,8 @@ Both coefficients are estimated from the first 32 samples of each block
 
    rc = sum over n of i(n) * qo(n)
    rg = sum over n of (i(n) * i(n) - qg(n) * qg(n))
-   c  = sat16(c + (rc >> (s + 8)))
-   g  = satu16(g + (rg >> (s + 8)))
+   c  = sat16(c + ((rc + 2^(s + 7)) >> (s + 8)))
+   g  = satu16(g + ((rg + 2^(s + 7)) >> (s + 8)))
 
 ``sat16`` limits to [-32768, 32767] and ``satu16`` to [0, 65535]. The update
 of both coefficients is skipped when block t is lost or either lane of the
@@ -183,8 +183,11 @@ by the c that stands after the update of block t - 9, and by the g that stands
 after the update of block t - 10. The sums are exact (rc fits in 27 bits and
 rg in 25 bits).
 
-The step taken per block is the sum over 32 samples divided by 2^(s + 8), so
-the adaptation rate scales with the signal power. Note that both loops see
+The step taken per block is the sum over 32 samples divided by 2^(s + 8) and
+rounded half up, so the adaptation rate scales with the signal power. A
+truncated step would bias both loops by half an LSB per block. They would
+then settle with an I-Q correlation near 0.2 and a Q gain near 0.87, an
+image about 18 dB below the signal that the equalizer cannot remove. Note that both loops see
 their own update only nine or ten blocks later, which you must allow for when
 you choose a small s.
 

@@ -165,8 +165,9 @@ void msl_ingest_step(msl_ingest_model_t *m, const msl_ingest_in_t *in, msl_inges
     }
     if (in->rst_n && live && !((sat >> (2 * pol)) & 3)) {
       int shift = m->gs_shift + 8;
-      int64_t gain = m->gain[pol] + (rg >> shift);
-      m->corr[pol] = msl_sat(m->corr[pol] + (rc >> shift), 16);
+      int64_t half = (int64_t)1 << (shift - 1);
+      int64_t gain = m->gain[pol] + ((rg + half) >> shift);
+      m->corr[pol] = msl_sat(m->corr[pol] + ((rc + half) >> shift), 16);
       m->gain[pol] = gain < 0 ? 0 : (gain > 65535 ? 65535 : gain);
     }
     m->corr_after[ring_index(t)][pol] = m->corr[pol];

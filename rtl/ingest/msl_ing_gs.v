@@ -24,7 +24,7 @@ module msl_ing_gs (
   localparam integer TREE_STAGES = 3;
   localparam integer W_CORR = W_CORR_TERM + $clog2(EST_LEN);
   localparam integer W_PWR = W_POW_TERM + $clog2(EST_LEN);
-  localparam integer STEP_BIAS = 8;
+  localparam integer HALF_BIAS = 7;
   localparam integer W_STEP = W_COEF_GS + 3;
   localparam [W_COEF_GS-1:0] GAIN_UNITY = 16'd16384;
   localparam integer CTRL_LEN = 8;
@@ -141,40 +141,45 @@ module msl_ing_gs (
     end
   end
 
-  // Register the steps
+  // Register the steps at twice their size
+  // The last bit shifted in rounds the step half up as a carry into the accumulate, because a
+  // truncated step biases both loops by half an LSB per block and leaves an I/Q image.
   wire [W_SHIFT-1:0] corr_shift_s13 = shift_pipe[5];
   wire [W_SHIFT-1:0] pow_shift_s16 = shift_pipe[8];
   localparam integer W_SHIFT_AMT = W_SHIFT + 1;
-  wire [W_SHIFT_AMT-1:0] corr_shift_amt = {1'b0, corr_shift_s13} + STEP_BIAS[W_SHIFT_AMT-1:0];
-  wire [W_SHIFT_AMT-1:0] pow_shift_amt = {1'b0, pow_shift_s16} + STEP_BIAS[W_SHIFT_AMT-1:0];
+  wire [W_SHIFT_AMT-1:0] corr_shift_amt = {1'b0, corr_shift_s13} + HALF_BIAS[W_SHIFT_AMT-1:0];
+  wire [W_SHIFT_AMT-1:0] pow_shift_amt = {1'b0, pow_shift_s16} + HALF_BIAS[W_SHIFT_AMT-1:0];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [W_CORR-1:0] corr_step = corr_sum_s13 >>> corr_shift_amt;  // at least 8 top bits are sign
-  wire signed [W_PWR-1:0] pow_step = pow_sum_s16 >>> pow_shift_amt;  // at least 8 top bits are sign
+  wire signed [W_CORR-1:0] corr_half = corr_sum_s13 >>> corr_shift_amt;  // at least 7 top bits are sign
+  wire signed [W_PWR-1:0] pow_half = pow_sum_s16 >>> pow_shift_amt;  // at least 7 top bits are sign
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [W_STEP-1:0] corr_step_s14;
-  reg signed [W_STEP-1:0] pow_step_s17;
+  reg signed [W_STEP:0] corr_half_s14;
+  reg signed [W_STEP:0] pow_half_s17;
   reg corr_update_s14;
   reg pow_update_s17;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corr_step_s14 <= {W_STEP{1'b0}};
-      pow_step_s17 <= {W_STEP{1'b0}};
+      corr_half_s14 <= {(W_STEP + 1) {1'b0}};
+      pow_half_s17 <= {(W_STEP + 1) {1'b0}};
       corr_update_s14 <= 1'b0;
       pow_update_s17 <= 1'b0;
     end else begin
-      corr_step_s14 <= corr_step[W_STEP-1:0];
-      pow_step_s17 <= pow_step[W_STEP-1:0];
+      corr_half_s14 <= corr_half[W_STEP:0];
+      pow_half_s17 <= pow_half[W_STEP:0];
       corr_update_s14 <= update_pipe[5];
       pow_update_s17 <= update_pipe[8];
     end
   end
 
-  // Accumulate the coefficients, saturating
+  // Accumulate the rounded steps, saturating
+  wire signed [W_STEP:0] corr_step = {corr_half_s14[W_STEP], corr_half_s14[W_STEP:1]};
+  wire signed [W_STEP:0] pow_step = {pow_half_s17[W_STEP], pow_half_s17[W_STEP:1]};
+  wire signed [W_STEP:0] corr_carry = {{W_STEP{1'b0}}, corr_half_s14[0]};
+  wire signed [W_STEP:0] pow_carry = {{W_STEP{1'b0}}, pow_half_s17[0]};
   wire signed [W_STEP:0] corr_next = {{(W_STEP + 1 - W_COEF_GS) {corr_coef[W_COEF_GS-1]}}, corr_coef} +
-      {corr_step_s14[W_STEP-1], corr_step_s14};
-  wire signed [W_STEP:0] gain_next = {{(W_STEP + 1 - W_COEF_GS) {1'b0}}, gain_coef} +
-      {pow_step_s17[W_STEP-1], pow_step_s17};
+      corr_step + corr_carry;
+  wire signed [W_STEP:0] gain_next = {{(W_STEP + 1 - W_COEF_GS) {1'b0}}, gain_coef} + pow_step + pow_carry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
