@@ -201,6 +201,12 @@ forms one butterfly with inputs ``a = v_s[i]``, ``b = v_s[i2]`` and twiddle
 and the same for the imaginary parts with ``a_i`` and ``p_i``. The products and
 sums fit in 32 bits. The result is ``v_L`` in natural order.
 
+Each product is formed as two 16x8 halves, one for the signed high byte of the
+twiddle and one for its unsigned low byte. Both halves are registered in the
+first butterfly cycle and added, with the high half weighted by 2^8, in the
+second. A whole 16x16 constant product did not meet 480 MHz at the slow corner.
+The split changes no result and no latency.
+
 Twiddle table
 ~~~~~~~~~~~~~
 
