@@ -312,6 +312,10 @@ mean error proportional to sin(pi tau). The timing loop must therefore reduce
 its delay when ``cdc_ted`` is positive. The gain scales with the signal power
 in the roll-off bins.
 
+The bins c and d of both polarizations are selected by wiring in ``msl_cdc``,
+and the detector (``msl_cdc_ted``) receives only these 4(2B + 1) bins. That is
+196 bins in the large build and 148 in the small build.
+
 The error of the block that entered in cycle t is on ``cdc_ted`` in cycle
 t + L_TED, and ``cdc_ted_valid`` is the TAG_VALID bit of that block's tag. When
 ``cdc_ted_valid`` is low, ``cdc_ted`` still carries the error of that block.

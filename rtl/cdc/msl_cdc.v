@@ -30,6 +30,8 @@ module msl_cdc (
   localparam integer CMUL_LAT = 3;
   localparam integer LATENCY = 1 + FFT_LAT + CMUL_LAT + FFT_LAT + 1;
   localparam integer HALF_WIDTH = (P + 9) / 10 + 11;
+  localparam integer TED_PAIRS = 2 * HALF_WIDTH + 1;
+  localparam integer W_BAND = 2 * TED_PAIRS * W_CPLX;
   localparam integer TED_LAT = 1 + FFT_LAT + CMUL_LAT + 3 + $clog2(4 * HALF_WIDTH + 2);
   localparam integer SEL_DELAY = FFT_LAT - 1;
   localparam integer FFT_SHIFTS = (1 << LOG2_NFFT) - 1;
@@ -72,6 +74,8 @@ module msl_cdc (
   wire [W_SPEC-1:0] coef;
   wire [W_SPEC-1:0] spec_x;
   wire [W_SPEC-1:0] spec_y;
+  wire [W_BAND-1:0] rolloff_x;
+  wire [W_BAND-1:0] rolloff_y;
   wire [W_SPEC-1:0] ifft_in_x;
   wire [W_SPEC-1:0] ifft_in_y;
   /* verilator lint_off UNUSEDSIGNAL */  // the first S inverse outputs are the overlap-save wrap
@@ -81,6 +85,7 @@ module msl_cdc (
 
   genvar lane;
   genvar bin;
+  genvar pair;
 
   // Register the block, zero when invalid, and keep the previous one
   always @(posedge clk) begin
@@ -225,12 +230,25 @@ module msl_cdc (
     end
   endgenerate
 
+  // Pick the roll-off bins around -fs/4 and +fs/4
+  generate
+    for (pair = 0; pair < TED_PAIRS; pair = pair + 1) begin : g_rolloff
+      localparam integer LOWER = 3 * NFFT / 4 - HALF_WIDTH + pair;
+      localparam integer UPPER = NFFT / 4 - HALF_WIDTH + pair;
+
+      assign rolloff_x[pair*W_CPLX+:W_CPLX] = spec_x[LOWER*W_CPLX+:W_CPLX];
+      assign rolloff_x[(TED_PAIRS+pair)*W_CPLX+:W_CPLX] = spec_x[UPPER*W_CPLX+:W_CPLX];
+      assign rolloff_y[pair*W_CPLX+:W_CPLX] = spec_y[LOWER*W_CPLX+:W_CPLX];
+      assign rolloff_y[(TED_PAIRS+pair)*W_CPLX+:W_CPLX] = spec_y[UPPER*W_CPLX+:W_CPLX];
+    end
+  endgenerate
+
   // Timing error detector
   msl_cdc_ted u_ted (
-      .clk   (clk),
-      .spec_x(spec_x),
-      .spec_y(spec_y),
-      .ted   (cdc_ted)
+      .clk      (clk),
+      .rolloff_x(rolloff_x),
+      .rolloff_y(rolloff_y),
+      .ted      (cdc_ted)
   );
 
   // Inverse transforms

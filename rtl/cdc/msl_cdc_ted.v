@@ -2,8 +2,8 @@
 
 module msl_cdc_ted (
     clk,
-    spec_x,
-    spec_y,
+    rolloff_x,
+    rolloff_y,
     ted
 );
 
@@ -11,11 +11,11 @@ module msl_cdc_ted (
   `include "msl_defs.vh"
 
   localparam integer W_CPLX = 32;
-  localparam integer W_SPEC = NFFT * W_CPLX;
   localparam integer W_TERM = 33;
   localparam integer W_SUM = 40;
   localparam integer HALF_WIDTH = (P + 9) / 10 + 11;
   localparam integer PAIRS = 2 * HALF_WIDTH + 1;
+  localparam integer W_BAND = 2 * PAIRS * W_CPLX;
   localparam integer TERMS = 2 * PAIRS;
   localparam integer LEVELS = $clog2(TERMS);
   localparam integer LEAVES = 1 << LEVELS;
@@ -25,13 +25,11 @@ module msl_cdc_ted (
   localparam signed [W_TED-1:0] TED_MIN = {1'b1, {(W_TED - 1) {1'b0}}};
 
   input wire clk;
-  input wire [W_SPEC-1:0] spec_x;
-  input wire [W_SPEC-1:0] spec_y;
+  input wire [W_BAND-1:0] rolloff_x;
+  input wire [W_BAND-1:0] rolloff_y;
   output reg signed [W_TED-1:0] ted;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // only the roll-off bins feed the detector
-  wire [2*W_SPEC-1:0] spectra = {spec_y, spec_x};
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*W_BAND-1:0] bands = {rolloff_y, rolloff_x};
   wire [(2*LEAVES-1)*W_SUM-1:0] node;
 
   /* verilator lint_off UNUSEDSIGNAL */  // fraction bits drop out in the shift
@@ -58,15 +56,15 @@ module msl_cdc_ted (
   generate
     for (pair = 0; pair < TERMS; pair = pair + 1) begin : g_term
       localparam integer POL_Y = (pair >= PAIRS) ? 1 : 0;
-      localparam integer OFFSET = pair - POL_Y * PAIRS - HALF_WIDTH;
-      localparam integer LOWER = POL_Y * W_SPEC + (3 * NFFT / 4 + OFFSET) * W_CPLX;
-      localparam integer UPPER = POL_Y * W_SPEC + (NFFT / 4 + OFFSET) * W_CPLX;
+      localparam integer OFFSET = pair - POL_Y * PAIRS;
+      localparam integer LOWER = POL_Y * W_BAND + OFFSET * W_CPLX;
+      localparam integer UPPER = POL_Y * W_BAND + (PAIRS + OFFSET) * W_CPLX;
       wire signed [W_TERM-1:0] term;
 
       msl_cdc_ted_term u_term (
           .clk      (clk),
-          .lower_bin(spectra[LOWER+:W_CPLX]),
-          .upper_bin(spectra[UPPER+:W_CPLX]),
+          .lower_bin(bands[LOWER+:W_CPLX]),
+          .upper_bin(bands[UPPER+:W_CPLX]),
           .term     (term)
       );
 
