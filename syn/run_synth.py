@@ -904,7 +904,7 @@ class Flow:
         finished = 0
         with concurrent.futures.ThreadPoolExecutor(self.jobs) as pool:
             running = {}
-            while waiting or running:
+            while True:
                 # Start timing runs whose children are all timed, then new syntheses
                 while len(running) < self.jobs:
                     ready = None
