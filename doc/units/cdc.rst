@@ -201,6 +201,12 @@ forms one butterfly with inputs ``a = v_s[i]``, ``b = v_s[i2]`` and twiddle
 and the same for the imaginary parts with ``a_i`` and ``p_i``. The products and
 sums fit in 32 bits. The result is ``v_L`` in natural order.
 
+Each product is formed as two 16x8 halves, one for the signed high byte of the
+twiddle and one for its unsigned low byte. Both halves are registered in the
+first butterfly cycle and added, with the high half weighted by 2^8, in the
+second. A whole 16x16 constant product did not meet 480 MHz at the slow corner.
+The split changes no result and no latency.
+
 Twiddle table
 ~~~~~~~~~~~~~
 
@@ -305,6 +311,10 @@ grid on which its symbol centres fall on even output lanes gives a positive
 mean error proportional to sin(pi tau). The timing loop must therefore reduce
 its delay when ``cdc_ted`` is positive. The gain scales with the signal power
 in the roll-off bins.
+
+The bins c and d of both polarizations are selected by wiring in ``msl_cdc``,
+and the detector (``msl_cdc_ted``) receives only these 4(2B + 1) bins. That is
+196 bins in the large build and 148 in the small build.
 
 The error of the block that entered in cycle t is on ``cdc_ted`` in cycle
 t + L_TED, and ``cdc_ted_valid`` is the TAG_VALID bit of that block's tag. When
