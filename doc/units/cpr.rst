@@ -150,7 +150,7 @@ CPR_W.
      - 8
      - 56
      - 28
-     - 2
+     - 3
    * - 64QAM
      - 9
      - 48
@@ -173,12 +173,23 @@ Magnitude scaling
 
 For each masked symbol u + jv the unit forms
 m = max(\|u\|, \|v\|) + (min(\|u\|, \|v\|) >> 1). When m < L (strictly less), both
-parts are shifted left by k. Scaling affects the estimate only, never the
-symbols that are derotated. The threshold keeps the inner ring of each QAM
-format (the four points (±1, ±1) for 32QAM) and the products below never
-overflow, because L 2^k never exceeds 2^(CPR_W-1). QPSK has L = 0 and is never
-scaled. For example, with CPR_W = 9 and 32QAM, a symbol with u = 56 and v = 0
-is on L and stays, and u = 55, v = 0 becomes 220.
+parts are shifted left by k and each is then clamped to the range
+±(2^(CPR_W-1) - 2^(CPR_W-E)), the largest magnitude that the mask leaves.
+Scaling affects the estimate only, never the symbols that are derotated. The
+threshold keeps the inner ring of each QAM format (the four points (±1, ±1)
+for 32QAM). QPSK has L = 0 and is never scaled. For 16QAM and 64QAM, L 2^k
+stays within 2^(CPR_W-1), so the clamp never acts. For 32QAM the clamp acts
+only on symbols between the inner ring and L, and it keeps every product
+below within its word. For example, with CPR_W = 9 and 32QAM, a symbol with
+u = 56 and v = 0 is on L and stays, u = 24 and v = 24 (the inner ring)
+becomes 192 and 192, and u = 54 and v = 0 becomes 254 and 0.
+
+The 32QAM shift is 3 rather than 2 because the cross constellation has no
+corner points. Its outer points carry most of the fourth-power sum with a
+spread of phases, so with a shift of 2 the estimate keeps a self-noise of
+several degrees rms at A = 96 even without noise. That leaves an error floor
+on a clean channel and costs about 1 dB at a BER of 1e-2. With a shift of 3
+the inner ring dominates the sum.
 
 Covariance terms
 ----------------

@@ -61,7 +61,7 @@ struct msl_cpr_model {
 };
 
 static const int cpr_effective[4] = {5, 8, 8, 9};
-static const int cpr_shift[4] = {1, 1, 2, 1};
+static const int cpr_shift[4] = {1, 1, 3, 1};
 static const int cpr_limit9[4] = {0, 64, 56, 48};
 static const int cpr_grid[4] = {MSL_GRID_QPSK, MSL_GRID_QAM16, MSL_GRID_QAM32, MSL_GRID_QAM64};
 static const int cpr_max_coord[4] = {1, 3, 5, 7};
@@ -133,8 +133,12 @@ static void estimator_input(const msl_cpr_model_t *model, int fmt, int u_in, int
   big = mag_u > mag_v ? mag_u : mag_v;
   small = mag_u > mag_v ? mag_v : mag_u;
   if (big + (small >> 1) < limit) {
-    parts[0] *= 1 << cpr_shift[fmt];
-    parts[1] *= 1 << cpr_shift[fmt];
+    int top = (1 << (w - 1)) - (1 << low);
+    for (k = 0; k < 2; k++) {
+      parts[k] *= 1 << cpr_shift[fmt];
+      if (parts[k] > top) parts[k] = top;
+      if (parts[k] < -top) parts[k] = -top;
+    }
   }
   *u_out = parts[0];
   *v_out = parts[1];

@@ -28,7 +28,7 @@ struct msl_cpr_float {
   cprf_block_t ring[CPRF_RING];
 };
 
-static const int cprf_shift[4] = {1, 1, 2, 1};
+static const int cprf_shift[4] = {1, 1, 3, 1};
 static const int cprf_limit9[4] = {0, 64, 56, 48};
 
 msl_cpr_float_t *msl_cpr_float_create(int p) {
@@ -54,8 +54,9 @@ static void cprf_terms(const msl_cpr_float_t *model, int fmt, double u, double v
   double small = fabs(tu) > fabs(tv) ? fabs(tv) : fabs(tu);
   double zr, zi;
   if (big + small / 2.0 < limit) {
-    tu *= (double)(1 << cprf_shift[fmt]);
-    tv *= (double)(1 << cprf_shift[fmt]);
+    double top = (double)(1 << (model->geom.cpr_w - 1));
+    tu = fmin(fmax(tu * (double)(1 << cprf_shift[fmt]), -top), top);
+    tv = fmin(fmax(tv * (double)(1 << cprf_shift[fmt]), -top), top);
   }
   zr = (tu * tu - tv * tv) / 4.0;
   zi = tu * tv / 2.0;

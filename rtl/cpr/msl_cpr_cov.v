@@ -39,6 +39,8 @@ module msl_cpr_cov (
   reg signed [W_TERM-1:0] term_q;
 
   localparam [CPR_W-1:0] MOST_NEGATIVE = {1'b1, {(CPR_W - 1) {1'b0}}};
+  localparam [CPR_W-1:0] MOST_POSITIVE = {1'b0, {(CPR_W - 1) {1'b1}}};
+  localparam integer W_LIFT = CPR_W + 3;
 
   wire [CPR_W-1:0] low_bit;
   reg [CPR_W-1:0] cut_re;
@@ -52,6 +54,9 @@ module msl_cpr_cov (
   reg [CPR_W-1:0] mag_re_first;
   reg [CPR_W-1:0] mag_im_first;
   reg inner;
+  wire [CPR_W-1:0] lift_top;
+  reg signed [W_LIFT-1:0] lift_re;
+  reg signed [W_LIFT-1:0] lift_im;
   reg [CPR_W-1:0] scaled_re;
   reg [CPR_W-1:0] scaled_im;
   reg [CPR_W:0] scaled_sum;
@@ -121,20 +126,30 @@ module msl_cpr_cov (
   );
 
   // Scale the inner ring
+  assign lift_top = MOST_POSITIVE & mask_s2;
+
   always @(*) begin
     mag_re_first = abs_re_s1 + {1'b0, abs_im_s1[CPR_W-1:1]};
     mag_im_first = abs_im_s1 + {1'b0, abs_re_s1[CPR_W-1:1]};
     inner = (mag_re_first < limit_s2) && (mag_im_first < limit_s2);
-    scaled_sum = {re_s1[CPR_W-1], re_s1} + {im_s1[CPR_W-1], im_s1};
-    scaled_diff = {re_s1[CPR_W-1], re_s1} - {im_s1[CPR_W-1], im_s1};
-    scaled_re = re_s1;
-    scaled_im = im_s1;
+    lift_re = {{3{re_s1[CPR_W-1]}}, re_s1};
+    lift_im = {{3{im_s1[CPR_W-1]}}, im_s1};
     if (inner) begin
-      scaled_re   = re_s1 << shift_s2;
-      scaled_im   = im_s1 << shift_s2;
-      scaled_sum  = scaled_sum << shift_s2;
-      scaled_diff = scaled_diff << shift_s2;
+      lift_re = lift_re <<< shift_s2;
+      lift_im = lift_im <<< shift_s2;
     end
+  end
+
+  // Clamp the lifted parts to the masked range
+  always @(*) begin
+    scaled_re = lift_re[CPR_W-1:0];
+    scaled_im = lift_im[CPR_W-1:0];
+    if (lift_re > $signed({3'b000, lift_top})) scaled_re = lift_top;
+    if (lift_re < -$signed({3'b000, lift_top})) scaled_re = -lift_top;
+    if (lift_im > $signed({3'b000, lift_top})) scaled_im = lift_top;
+    if (lift_im < -$signed({3'b000, lift_top})) scaled_im = -lift_top;
+    scaled_sum  = {scaled_re[CPR_W-1], scaled_re} + {scaled_im[CPR_W-1], scaled_im};
+    scaled_diff = {scaled_re[CPR_W-1], scaled_re} - {scaled_im[CPR_W-1], scaled_im};
   end
 
   msl_cpr_gated_reg #(

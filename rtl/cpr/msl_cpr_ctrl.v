@@ -97,7 +97,7 @@ module msl_cpr_ctrl (
     end else begin
       mask_s2 <= mask_s1;
       limit_s2 <= ring_limit(blk_format);
-      shift_s2 <= (blk_format == FMT_QAM32) ? 2'd2 : 2'd1;
+      shift_s2 <= (blk_format == FMT_QAM32) ? 2'd3 : 2'd1;
       zmask_s3 <= {W_Z{1'b1}} << ((cleared_bits(
           format_s1
       ) > 1) ? 2 * cleared_bits(
