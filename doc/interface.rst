@@ -309,6 +309,15 @@ keeps its group delay at the measured offset equal to that of the old bank,
 as described in ``doc/units/cdc.rst``. Without it the timing steps by several
 symbols at the boundary.
 
+A bank change keeps the reconfiguration target only when it moves at most one
+sample of impulse-response length (a change of theta of at most pi in the
+bank formula of ``doc/units/cdc.rst``) between the equalizer and the bank.
+The equalizer still compensates the dispersion that the new bank takes over,
+so the blocks after the boundary see it twice until the decision-directed
+update has removed it, which takes about one superframe. A larger step of the
+update makes that superframe worse, not better. To move more, split the move
+into commits of at most one sample each, at least two superframes apart.
+
 Resets
 ------
 
