@@ -171,12 +171,14 @@ pins are timed, because the resets are not buffered before placement.
 
 The FFT stages, the FFT cores and `msl_top` contain no data logic of their
 own, only the wires between their lanes (two tie cells in a stage, none in a
-core, the two reset synchronizers in `msl_top`). They are synthesized
-and counted but not timed, because OpenSTA did not finish its first report on
-an FFT stage (16,384 ports, 256 lanes) within 4 minutes. Every path through
-them runs from an output register of one lane to the input logic of the next,
-and both ends are timed in the lanes' own runs with 80 ps assumed for the
-driving register. The wire between the two is what the run leaves out.
+core, the two reset synchronizers in `msl_top`). They are synthesized and
+counted but not timed. On an FFT core, OpenSTA's per-bus path search over
+8,192 ports did not finish within 7 minutes after its first reports had taken
+3. Every path through them runs from an output register of one lane to the
+input logic of the next, and both ends are timed in the lanes' own runs with
+80 ps assumed for the driving register. The wire between the two is what the
+run leaves out. `msl_cdc` is timed with its FFT cores modelled as ideal
+registers (80 ps clock-to-output, 60 ps setup).
 
 To repeat a run after a change, use
 `python3 syn/run_synth.py --reuse large small`. It keeps the netlist and the
@@ -197,6 +199,10 @@ constant propagates into the products. These constant products are mapped as
 shifted adds without Booth recoding, because Booth recoding of a constant
 operand gave deeper trees. On one batch of 32 twiddles the worst slack went
 from -47.8 ps with Booth recoding to 338.9 ps without it. The trivial twiddles W^0 and -j (W^(N/4)) come out with no multiplier.
+Each twiddle product is formed as two 16x8 halves (the signed high byte and
+the unsigned low byte of the twiddle), both registered in the first cycle and
+added in the second, because a whole 16x16 constant product missed the clock
+by up to 230.1 ps.
 The build totals use the constant-twiddle butterflies. No other multiplier
 coefficient reaches a module port as a constant.
 
@@ -228,13 +234,14 @@ synthesized but has no timing result.
 
 #### Large build
 
+
 | Module | Parameter sets | Instances | Cells each | Area each (um2) | Cells, all instances | Worst setup slack (ps) |
 |---|---|---|---|---|---|---|
-| msl_cdc | 1 | 1 | 34365 | 8883.2 | 34365 | not timed |
+| msl_cdc | 1 | 1 | 34365 | 8883.2 | 34365 | 136.3 (msl_fft_core assumed ideal) |
 | msl_cdc_cmul | 1 | 1024 | 4310 | 584.0 | 4413440 | 298.1 |
 | msl_cdc_coef | 1 | 512 | 347 | 56.5 | 177664 | 1730.4 |
 | msl_cdc_round | 1 | 512 | 82 | 14.7 | 41984 | 1654.6 |
-| msl_cdc_ted | 1 | 1 | 226314 | 31261.1 | 226314 | not timed |
+| msl_cdc_ted | 1 | 1 | 226314 | 31261.1 | 226314 | 163.9 |
 | msl_cordic | 2 | 9 | 3286 to 4791 | 510.9 to 743.4 | 31079 | 907.4 |
 | msl_cpr | 1 | 1 | 50152 | 6192.3 | 50152 | 454.6 |
 | msl_cpr_cov | 1 | 256 | 4274 | 563.6 | 1094144 | 280.5 |
@@ -244,43 +251,50 @@ synthesized but has no timing result.
 | msl_cpr_unwrap | 1 | 2 | 4761 | 508.8 | 9522 | 810.8 |
 | msl_cpr_window | 1 | 2 | 8792 | 1502.4 | 17584 | 564.7 |
 | msl_ctrl | 1 | 1 | 0 | 0.0 | 0 | 349.7 |
-| msl_demap | 1 | 1 | 43078 | 7603.5 | 43078 | not timed |
+| msl_demap | 1 | 1 | 43078 | 7603.5 | 43078 | 280.0 |
 | msl_demap_llr | 1 | 256 | 73868 | 8158.4 | 18910208 | 356.0 |
 | msl_eq_grad | 1 | 60 | 40062 | 5628.7 | 2403720 | 582.2 |
 | msl_eq_lane | 1 | 128 | 194484 | 26882.0 | 24893952 | 327.5 |
 | msl_eq_radius_error | 1 | 32 | 2648 | 369.5 | 84736 | 586.6 |
 | msl_eq_tap_bank | 1 | 1 | 52184 | 7048.1 | 52184 | 565.3 |
-| msl_equalizer | 1 | 1 | 5531 | 959.3 | 5531 | not timed |
+| msl_equalizer | 1 | 1 | 5531 | 959.3 | 5531 | 248.4 |
 | msl_farrow_tap | 2 | 2048 | 2186 to 2555 | 293.0 to 339.9 | 4854784 | 537.6 |
-| msl_fft_bfly | 512 | 9216 | 558 to 3797 | 108.4 to 533.5 | 20164106 | -230.1 |
+| msl_fft_bfly | 512 | 9216 | 564 to 3779 | 109.4 to 538.8 | 19955848 | 449.0 |
 | msl_fft_core | 2 | 4 | 0 | 0.0 | 0 | not timed |
-| msl_fft_stage | 16 | 32 | 2 | 0.1 | 64 | not timed |
+| msl_fft_stage | 18 | 36 | 2 | 0.1 | 72 | not timed |
+| msl_frame | 1 | 1 | 23650 | 7931.2 | 23650 | 1033.5 |
 | msl_frame_match | 1 | 512 | 1408 | 200.4 | 720896 | 1261.4 |
 | msl_frame_rotate | 1 | 256 | 156 | 21.8 | 39936 | 1576.0 |
 | msl_freq | 1 | 1 | 27085 | 3987.1 | 27085 | 263.0 |
 | msl_freq_lane | 1 | 128 | 1489 | 197.8 | 190592 | 506.6 |
 | msl_freq_pair | 1 | 38 | 4373 | 575.0 | 166174 | 290.6 |
 | msl_freq_quartic | 1 | 40 | 4440 | 581.7 | 177600 | 409.6 |
-| msl_ing_gs | 1 | 2 | 48842 | 6602.0 | 97684 | not timed |
+| msl_ing_gs | 1 | 2 | 48842 | 6602.0 | 97684 | 578.2 |
+| msl_ing_gs_sample | 1 | 512 | 1598 | 220.3 | 818176 | 633.4 |
 | msl_ing_lane | 1 | 4 | 72784 | 11128.4 | 291136 | 460.6 |
+| msl_ingest | 1 | 1 | 348 | 59.7 | 348 | 575.2 |
 | msl_monitor | 1 | 1 | 4460 | 723.0 | 4460 | 446.8 |
 | msl_regs | 1 | 1 | 10845 | 1543.4 | 10845 | 1174.7 |
 | msl_regs_apb | 1 | 1 | 375 | 54.5 | 375 | 1662.5 |
 | msl_rotate | 2 | 544 | 3285 to 3517 | 427.4 to 455.4 | 1794464 | 505.7 |
 | msl_seq | 1 | 1 | 1566 | 211.3 | 1566 | 367.7 |
 | msl_tim_lane | 1 | 4 | 90960 | 13707.3 | 363840 | 400.5 |
+| msl_tim_nco | 1 | 1 | 1752 | 256.4 | 1752 | 380.8 |
+| msl_timing | 1 | 1 | 733 | 138.5 | 733 | 344.1 |
+| msl_top | 1 | 1 | 12 | 4.0 | 12 | not timed |
 
-Instance-weighted total: 81510531 standard cells, 10.928 mm2 of standard-cell area, 0.018 mm2 of macros (134 fakeregfile_32x46, 29 fakeregfile_64x64).
+Instance-weighted total: 82146952 standard cells, 11.076 mm2 of standard-cell area, 0.018 mm2 of macros (134 fakeregfile_32x46, 29 fakeregfile_64x64).
 
 #### Small build
 
+
 | Module | Parameter sets | Instances | Cells each | Area each (um2) | Cells, all instances | Worst setup slack (ps) |
 |---|---|---|---|---|---|---|
-| msl_cdc | 1 | 1 | 17911 | 4595.5 | 17911 | not timed |
+| msl_cdc | 1 | 1 | 17911 | 4595.5 | 17911 | 114.2 (msl_fft_core assumed ideal) |
 | msl_cdc_cmul | 1 | 512 | 4310 | 584.0 | 2206720 | 298.1 |
 | msl_cdc_coef | 1 | 256 | 347 | 56.5 | 88832 | 1730.4 |
 | msl_cdc_round | 1 | 256 | 82 | 14.7 | 20992 | 1654.6 |
-| msl_cdc_ted | 1 | 1 | 171394 | 23659.2 | 171394 | not timed |
+| msl_cdc_ted | 1 | 1 | 171394 | 23659.2 | 171394 | 141.8 |
 | msl_cordic | 2 | 5 | 3286 to 4791 | 510.9 to 743.4 | 17935 | 907.4 |
 | msl_cpr | 1 | 1 | 49709 | 6158.8 | 49709 | 454.6 |
 | msl_cpr_cov | 1 | 128 | 3353 | 450.7 | 429184 | 437.0 |
@@ -290,6 +304,7 @@ Instance-weighted total: 81510531 standard cells, 10.928 mm2 of standard-cell ar
 | msl_cpr_unwrap | 1 | 2 | 2430 | 268.2 | 4860 | 1165.1 |
 | msl_cpr_window | 1 | 2 | 4731 | 830.7 | 9462 | 652.6 |
 | msl_ctrl | 1 | 1 | 0 | 0.0 | 0 | 358.8 |
+| msl_demap | 1 | 1 | 18804 | 3382.9 | 18804 | 317.1 |
 | msl_demap_llr | 1 | 128 | 34005 | 3894.5 | 4352640 | 436.1 |
 | msl_eq_grad | 1 | 44 | 40062 | 5628.7 | 1762728 | 582.2 |
 | msl_eq_lane | 1 | 64 | 143771 | 19860.8 | 9201344 | 304.6 |
@@ -297,83 +312,85 @@ Instance-weighted total: 81510531 standard cells, 10.928 mm2 of standard-cell ar
 | msl_eq_tap_bank | 1 | 1 | 38088 | 5174.5 | 38088 | 565.3 |
 | msl_equalizer | 1 | 1 | 5227 | 894.9 | 5227 | 234.7 |
 | msl_farrow_tap | 2 | 1024 | 2186 to 2555 | 293.0 to 339.9 | 2427392 | 537.6 |
-| msl_fft_bfly | 256 | 4096 | 558 to 3724 | 108.4 to 522.3 | 8570618 | -144.3 |
+| msl_fft_bfly | 256 | 4096 | 564 to 3647 | 109.4 to 522.8 | 8491962 | 470.7 |
 | msl_fft_core | 2 | 4 | 0 | 0.0 | 0 | not timed |
-| msl_fft_stage | 14 | 28 | 2 | 0.1 | 56 | not timed |
+| msl_fft_stage | 16 | 32 | 2 | 0.1 | 64 | not timed |
+| msl_frame | 1 | 1 | 12381 | 4067.0 | 12381 | 586.7 |
 | msl_frame_match | 1 | 256 | 1408 | 200.4 | 360448 | 1261.4 |
 | msl_frame_rotate | 1 | 128 | 156 | 21.8 | 19968 | 1576.0 |
 | msl_freq | 1 | 1 | 17410 | 2728.6 | 17410 | 263.0 |
 | msl_freq_lane | 1 | 64 | 1489 | 197.8 | 95296 | 506.6 |
 | msl_freq_pair | 1 | 34 | 4373 | 575.0 | 148682 | 290.6 |
 | msl_freq_quartic | 1 | 36 | 4440 | 581.7 | 159840 | 409.6 |
-| msl_ing_gs | 1 | 2 | 48842 | 6602.0 | 97684 | not timed |
+| msl_ing_gs | 1 | 2 | 48842 | 6602.0 | 97684 | 590.8 |
+| msl_ing_gs_sample | 1 | 256 | 1598 | 220.3 | 409088 | 633.4 |
 | msl_ing_lane | 1 | 4 | 37445 | 5740.1 | 149780 | 450.2 |
+| msl_ingest | 1 | 1 | 348 | 59.7 | 348 | 575.2 |
 | msl_monitor | 1 | 1 | 4448 | 721.7 | 4448 | 435.6 |
 | msl_regs | 1 | 1 | 10928 | 1539.3 | 10928 | 1076.6 |
 | msl_regs_apb | 1 | 1 | 375 | 54.5 | 375 | 1662.5 |
 | msl_rotate | 2 | 288 | 3285 to 3517 | 427.4 to 455.4 | 953504 | 505.7 |
 | msl_seq | 1 | 1 | 1558 | 210.4 | 1558 | 411.2 |
 | msl_tim_lane | 1 | 4 | 46344 | 7083.4 | 185376 | 392.6 |
+| msl_tim_nco | 1 | 1 | 1741 | 252.6 | 1741 | 389.9 |
+| msl_timing | 1 | 1 | 700 | 135.4 | 700 | 336.2 |
+| msl_top | 1 | 1 | 12 | 4.0 | 12 | not timed |
 
-Instance-weighted total: 31758770 standard cells, 4.371 mm2 of standard-cell area, 0.012 mm2 of macros (79 fakeregfile_32x46, 26 fakeregfile_64x64).
+Instance-weighted total: 32123196 standard cells, 4.447 mm2 of standard-cell area, 0.012 mm2 of macros (79 fakeregfile_32x46, 26 fakeregfile_64x64).
+
+The tables come from one run on the tree before the carrier-frequency,
+equalizer, Gram-Schmidt rounding and 32QAM scaling changes that are
+described under "Known issues", so `msl_freq`, `msl_freq_pair`, the equalizer
+modules, `msl_ing_gs` and `msl_cpr_cov` have not been synthesized in their
+present form.
 
 ### Failing paths
 
-Every path below misses 2.083 ns at the slow corner. The clock is not relaxed
-for any of them.
-
-| Build | Module | Startpoint | Endpoint | Slack (ps) | Planned change |
-|---|---|---|---|---|---|
-| Large | `msl_fft_bfly`, twiddle 0x3F6B, 0xF763, SHIFT 0 | `b_re` | `prod_*_s1` | -230.1 | Split each 16x16 product into two 16x8 halves (twiddle high and low byte), register both in stage 1 and add them in the stage 2 combine, which then sums four terms per output instead of two. The latency and every output stay the same. |
-| Both | `msl_fft_bfly`, twiddle 0x3CC5, 0xEBED, SHIFT 1 | `b_im` | `prod_*_s1` | -144.3 | The same change. |
-| Large | `msl_fft_bfly`, twiddle 0x367D, 0xDE6D, SHIFT 1 | `b_im` | `prod_*_s1` | -86.3 | The same change. |
-| Large | `msl_fft_bfly`, twiddle 0x3F6B, 0xF763, SHIFT 1 | `b_im` | `prod_*_s1` | -8.6 | The same change. |
-
-Each of these paths is a constant product whose final carry-propagate adder
-Yosys maps as a ripple of about 20 OA21 cells. The other 508 constant
-butterflies meet the clock with at least 293 ps of slack.
-
-The following paths of earlier runs are fixed.
+No path misses 2.083 ns at the slow corner in either build. The clock is not
+relaxed for any path. The following paths of earlier runs are fixed.
 
 | Build | Module | Earlier slack (ps) | Change | Slack now (ps) |
 |---|---|---|---|---|
-| Large | `msl_frame` | -225.6 | The first lane with a sync-word hit is marked by a log-depth prefix OR instead of a 128-bit subtraction (`hit_any - 1`). | not run yet |
-| Large | `msl_demap_llr` | -1055.2 | The group minimums and the set minimum are balanced trees of compare-selects instead of a chain of eight. | 356.0 |
+| Large | `msl_fft_bfly`, twiddle 0x3F6B, 0xF763, SHIFT 0 | -230.1 | Each 16x16 twiddle product is split into two 16x8 halves that are added in the second cycle. | 620.6 |
+| Both | `msl_fft_bfly`, twiddle 0x3CC5, 0xEBED, SHIFT 1 | -144.3 | The same change. | 567.9 |
+| Large | `msl_fft_bfly`, twiddle 0x367D, 0xDE6D, SHIFT 1 | -86.3 | The same change. | 625.7 |
+| Large | `msl_fft_bfly`, twiddle 0x3F6B, 0xF763, SHIFT 1 | -8.6 | The same change. | 670.2 |
+| Large | `msl_frame` | -225.6 | The first lane with a sync-word hit is marked by a log-depth prefix OR instead of a 128-bit subtraction. | 1033.5 |
+| Large | `msl_demap_llr` | -1055.2 | Balanced compare-select trees for the group and set minimums. | 356.0 |
 | Small | `msl_demap_llr` | -968.0 | The same change. | 436.1 |
-| Large | `msl_demap` | -1137.0 | The member mask enters the same minimum trees. | not run yet |
-| Small | `msl_demap` | -1809.9 | The same change. | not run yet |
-| Large | `msl_equalizer` | -1050.9 | None in the RTL. The path was one unbuffered inverter on the read address of `u_rad_ram`, and every module is now buffered before timing. | not run yet |
+| Large | `msl_demap` | -1137.0 | The member mask enters the same minimum trees. | 280.0 |
+| Small | `msl_demap` | -1809.9 | The same change. | 317.1 |
+| Large | `msl_equalizer` | -1050.9 | None in the RTL. Every module is now buffered before timing. | 248.4 |
 | Small | `msl_equalizer` | -1047.9 | The same. | 234.7 |
+
+The worst constant butterfly has 449.0 ps of slack in the large build and
+470.7 ps in the small build. `msl_cdc_ted` now receives only the roll-off
+bins that it reads (98 bins per polarization large, 74 small) and is timed
+(163.9 ps large, 141.8 ps small).
 
 ### Modules without a result
 
-| Build | Module | Cells | State | Planned change |
-|---|---|---|---|---|
-| Both | `msl_cdc_ted` | 226,314 large, 171,394 small | Synthesized. Timing did not finish in 12 minutes. OpenROAD spends the time seeding arrivals at the 32,768 input ports (16,384 small), most of them FFT bins that the detector never reads. | Give `msl_cdc_ted` only the roll-off bins it reads (4 x 49 bins large, 4 x 37 small), selected by wiring in `msl_cdc`, so that the module has about 6,300 input bits (4,700 small). The sums and the latency stay the same. |
-| Both | `msl_fft_stage`, `msl_fft_core`, `msl_top` | 2, 0, 12 | Not timed, wiring between lanes only (see above). | None. |
-| Both | `msl_cdc` | | Not finished by the time of this table. The run goes on. | |
-| Both | `msl_demap` | | Not finished by the time of this table. The run goes on. | |
-| Large | `msl_equalizer` | | Not finished by the time of this table. The run goes on. | |
-| Both | `msl_frame` | | Not finished by the time of this table. The run goes on. | |
-| Both | `msl_ing_gs` | | Not finished by the time of this table. The run goes on. | |
-| Both | `msl_ing_gs_sample` | | Not finished by the time of this table. The run goes on. | |
-| Both | `msl_ingest` | | Not finished by the time of this table. The run goes on. | |
-| Both | `msl_tim_nco` | | Not finished by the time of this table. The run goes on. | |
-| Both | `msl_timing` | | Not finished by the time of this table. The run goes on. | |
+| Build | Module | Cells | State |
+|---|---|---|---|
+| Both | `msl_fft_stage`, `msl_fft_core`, `msl_top` | 2, 0, 12 | Synthesized, not timed (wiring between lanes only, see above). |
 
 Paths straight through a module were found only in the control modules:
-`msl_regs_apb` (175.1 ps large, 175.1 ps small), `msl_regs` (749.2 ps large, 864.9 ps small), `msl_seq` (1097.0 ps large, 1084.3 ps small), `msl_monitor` (177.1 ps large, 174.1 ps small) and `msl_cpr_ctrl` (261.4 ps large, 278.9 ps small).
+`msl_regs_apb` (175.1 ps large, 175.1 ps small), `msl_regs` (749.2 ps large,
+864.9 ps small), `msl_seq` (1097.0 ps large, 1084.3 ps small), `msl_monitor`
+(177.1 ps large, 174.1 ps small) and `msl_cpr_ctrl` (261.4 ps large, 278.9 ps
+small).
 
 ### Run time
 
-No run of both builds has completed yet. The figures here come from two
-invocations on a machine at a load of about 24 on 8 cores, with 2 tool runs at
-a time. The first synthesized the butterflies, the Gram-Schmidt
-modules and most of the leaves, and was stopped when the FFT stages and
-`msl_cdc_ted` stalled in timing. The second (`--reuse`) kept those
-netlists, re-synthesized what had changed and timed everything again. Together
-they have taken 2 hours of wall time and at least 7,486 processor seconds in
-355 Yosys and OpenROAD runs, and the largest run took 2.82 GB.
+One `make synth` of both builds from an empty build folder, with 2 tool runs
+at a time and 5 GB each, took 6,043 s (1 h 41 min) of wall time on a machine
+at a load of 18 to 24 on 8 cores. It used 10,548 processor seconds in 360
+Yosys and OpenROAD runs, and the largest run (Yosys elaborating the large
+`msl_top`) took 3.02 GB. That run left the small-build `msl_ing_gs`,
+`msl_ingest` and `msl_top` untimed because the scheduler stopped once the last
+synthesis had finished, even when timing runs could still start. The
+scheduler is fixed, and a `--reuse` run timed the three modules in 147 s more.
+No end-to-end run of the fixed scheduler has been made.
 
 ## Known issues
 
@@ -469,12 +486,18 @@ they have taken 2 hours of wall time and at least 7,486 processor seconds in
   546,133 for +1 GHz, and the tracking removes the error only slowly while
   the equalizer taps rotate to follow it. The frequency unit's hand-over from
   the coarse estimate is therefore the first suspect.
-- `make synth` has not completed for either build (see "Synthesis and
-  timing"). Four constant-twiddle FFT butterflies miss 480 MHz by up to
-  230.1 ps in the large build (one of them, -144.3 ps, also in the small
-  build), `msl_cdc_ted` is not timed, and the FFT stages, FFT cores and
-  `msl_top` are counted but not timed. Slacks are before placement and
-  without wire parasitics.
+- `make synth` times every module of both builds except the FFT stages, the
+  FFT cores and `msl_top`, which hold only the wires between their lanes, so
+  those wires and the FFT-core side of `msl_cdc` have no timing figure. The
+  figures predate the carrier-frequency, equalizer, Gram-Schmidt rounding and
+  32QAM scaling changes, whose modules have not been synthesized since, and
+  the fixed scheduler has not had an end-to-end run. Slacks are before
+  placement and without wire parasitics.
+- The synthesis flow (`syn/run_synth.py`, 1,170 lines) still times a lane in
+  its parent through a hand-written timing model. OpenSTA's
+  `write_timing_model` is installed, but it writes per-bit pins for the
+  netlists the flow writes (ports split by `splitnets -ports`), which a parent
+  that connects the lane by bus cannot link. The flow has not been moved to it.
 - `make coverage`, `make pnr` and formal proofs beyond the control unit are
   not built.
 - No P = 32 test can kill m24, because a P = 32 block holds one sub-block,
