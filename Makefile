@@ -79,7 +79,7 @@ accuracy:
 	$${PYTHON:-python3} dv/units/model_rx/ber_theory.py --log $(BUILD_DIR)/accuracy/sweep.log || rc=1; \
 	exit $$rc
 
-# Measure cold start and relock of the chained model in both builds and print the table
+# Measure cold start and relock of the chained model in both builds, then the spread over channel draws
 acquisition:
 	@mkdir -p $(BUILD_DIR)/acquisition; set -e; \
 	gcc -O2 -ffunction-sections -fdata-sections -Wl,--gc-sections -DMSL_ACQUIRE_MAIN \
@@ -87,18 +87,23 @@ acquisition:
 	  dv/units/acquire/test_acquire.c dv/model/*.c dv/channel/msl_channel.c -lm \
 	  -o $(BUILD_DIR)/acquisition/acquire; \
 	pids=""; for p in 128 64; do \
-	  echo "acquisition runs of P = $$p started"; \
+	  args="draws=$${DRAWS:-8} $${ACQ_ARGS} $$(printenv ACQ_ARGS_$$p || true)"; \
+	  echo "acquisition runs of P = $$p started with $$args"; \
 	  log=$(BUILD_DIR)/acquisition/p$$p.log; rm -f $$log; \
-	  ( rc=0; for s in sweep relock loops; do \
-	      ( set -o pipefail; $(BUILD_DIR)/acquisition/acquire $$p $$s 2>&1 | tee -a $$log | \
-	        { grep --line-buffered -E '^(cold|signal|timing|clock|drift|slips|exchanged|pass|FAIL)' || true; } | \
+	  ( rc=0; for s in sweep relock loops spread; do \
+	      ( set -o pipefail; $(BUILD_DIR)/acquisition/acquire $$p $$s $$args 2>&1 | tee -a $$log | \
+	        { grep --line-buffered -E '^(cold|signal|timing|clock|drift|slips|exchanged|draw|pass|FAIL)' || true; } | \
 	        sed -u "s/^/[P = $$p] /" ) || rc=1; \
 	    done; exit $$rc ) & \
 	  pids="$$pids $$!"; \
 	done; rc=0; for p in $$pids; do wait $$p || rc=1; done; \
-	echo "| Build | Case | Offset | Symbols to first valid LLR | Relock symbols | BER after lock | Model time |"; \
-	echo "|---|---|---|---|---|---|---|"; \
+	echo "| Build | Case | Offset | Symbols to first valid LLR | Relock symbols | BER after lock | Pull-in symbols | NCO jitter (sample rms) | Model time |"; \
+	echo "|---|---|---|---|---|---|---|---|---|"; \
 	grep -h '^ROW' $(BUILD_DIR)/acquisition/p128.log $(BUILD_DIR)/acquisition/p64.log | sed 's/^ROW //'; \
+	echo; \
+	echo "| Build | Offset | Draws | Fastest cold start | Slowest cold start | Slowest pull-in | Worst BER after lock | Worst NCO jitter |"; \
+	echo "|---|---|---|---|---|---|---|---|"; \
+	grep -h '^SPREAD' $(BUILD_DIR)/acquisition/p128.log $(BUILD_DIR)/acquisition/p64.log | sed 's/^SPREAD //'; \
 	exit $$rc
 
 # Synthesize each unique module of the shipped builds on ASAP7 and time it at the slow corner

@@ -20,9 +20,15 @@
 #define ACQ_LINEWIDTH_HZ 200e3
 #define ACQ_ESN0_DB 9.8
 #define ACQ_BER_SUPERFRAMES 4
+#define ACQ_PULL_IN_PPM 0.5
+#define ACQ_DRAW_SEED_STEP 1009
 
 /* Format of a single case, QPSK unless overridden */
 static int acq_format = MSL_FMT_QPSK;
+
+/* Channel draw, which moves every seed by a fixed step */
+static int acq_draw;
+static int acq_draws = 8;
 
 /* One scenario of the sweep */
 typedef struct {
@@ -78,6 +84,8 @@ typedef struct {
   int delay_min;
   int delay_max;
   double residual_ppm;
+  long long pull_in;
+  double jitter;
   double seconds;
 } acq_result_t;
 
@@ -122,6 +130,17 @@ typedef struct {
   int range_errors;
   double ted_sum;
   long long ted_count;
+
+  /* Clock pull-in and timing jitter against the channel delay */
+  long long loop_on;
+  long long pull_in_end;
+  int watch_pull_in;
+  int watch_jitter;
+  double jitter_sum;
+  double jitter_square;
+  double applied_sum;
+  double applied_square;
+  long long jitter_count;
 
   double cfo_hz;
 
@@ -177,6 +196,15 @@ static int fails;
 static long long acquire_limit = 5 * ACQ_TARGET_SYMBOLS;
 static int trace;
 static int sync_trace;
+static int ber_trace;
+
+/* Timing step dwell and proportional gain written after the first lock, when the integral path
+   already holds the clock */
+static uint32_t relock_dwell2;
+static int track_kp = -1;
+
+/* Single offset of the spread in GHz, all three when out of range */
+static double spread_ghz = 99.0;
 
 static void acq_check(int ok, const char *what) {
   printf("%s %s\n", ok ? "pass" : "FAIL", what);
@@ -260,6 +288,14 @@ static void count_beat(acq_bench_t *b) {
   b->bits += symbols * bits_of[fmt];
 }
 
+static double residual_ppm(const acq_bench_t *b);
+
+/* Frequency word of the receiver less the channel offset, in MHz */
+static double frequency_error_mhz(acq_bench_t *b) {
+  double word = (double)msl_wrap(msl_rx_probe(b->model)->freq.frq_est, 24);
+  return (word / 16777216.0 * b->p * 480e6 - b->cfo_hz) / 1e6;
+}
+
 /* One clock cycle of the receiver, the sink and the channel */
 static void bench_cycle(acq_bench_t *b) {
   const msl_rx_probe_t *probe;
@@ -305,6 +341,26 @@ static void bench_cycle(acq_bench_t *b) {
     int delay = (int)msl_wrap((probe->timing.tim_status >> 16) & 0x3ff, 10);
     if (delay < b->delay_min) b->delay_min = delay;
     if (delay > b->delay_max) b->delay_max = delay;
+  }
+
+  /* Watch the clock offset left after the integral path */
+  if (b->watch_pull_in && ((probe->timing.tim_status >> 27) & 1)) {
+    if (b->loop_on < 0) b->loop_on = b->cycle;
+    if (fabs(residual_ppm(b)) > ACQ_PULL_IN_PPM) b->pull_in_end = b->cycle;
+  }
+
+  /* Compare the NCO with the channel delay of the block now entering */
+  if (b->watch_jitter && b->counting) {
+    double nco = (double)msl_wrap((probe->timing.tim_status >> 16) & 0x3ff, 10) +
+                 (probe->timing.tim_status & 0xffff) / 65536.0;
+    double applied = (double)msl_wrap((probe->timing.tim_status >> 16) & 0x3ff, 10) +
+                     ((probe->timing.tim_status & 0xffff) >> 10) / 64.0;
+    double error = nco + b->block.delay_samples, applied_error = applied + b->block.delay_samples;
+    b->jitter_sum += error;
+    b->jitter_square += error * error;
+    b->applied_sum += applied_error;
+    b->applied_square += applied_error * applied_error;
+    b->jitter_count++;
   }
 
   /* Next block from the channel, following the synthesizer port */
@@ -531,7 +587,7 @@ static acq_bench_t *bench_new(const acq_case_t *tc) {
   b->p = tc->p;
   if (msl_geom_init(&b->geom, tc->p) != 0) return NULL;
   msl_channel_defaults(&cfg, tc->p);
-  cfg.seed = tc->seed;
+  cfg.seed = tc->seed + (uint32_t)(acq_draw * ACQ_DRAW_SEED_STEP);
   cfg.cd_ps_nm = span_dispersion(tc->p, tc->cd_span);
   cfg.pol_theta = tc->pol_theta;
   cfg.pol_phase = tc->pol_phase;
@@ -552,6 +608,8 @@ static acq_bench_t *bench_new(const acq_case_t *tc) {
   b->first_beat = -1;
   b->delay_min = 1 << 20;
   b->delay_max = -(1 << 20);
+  b->loop_on = -1;
+  b->pull_in_end = -1;
   b->cfo_hz = tc->cfo_hz;
   b->adc_on = 1;
   msl_channel_step(b->channel, 0, &b->block);
@@ -623,6 +681,7 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
   uint32_t value;
   char what[160];
   int before = fails;
+  double applied = 0.0;
 
   memset(r, 0, sizeof(*r));
   r->relock_symbols = -1;
@@ -641,6 +700,7 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
   b->release = b->cycle;
   program_receiver(b);
   b->track_delay = 1;
+  b->watch_pull_in = 1;
 
   /* Cold start */
   r->acquire_symbols = wait_first_beat(b, b->release, limit);
@@ -653,13 +713,58 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
     bench_free(b);
     return fails - before;
   }
-  printf("  first valid LLR beat %lld symbols after reset release\n", r->acquire_symbols);
+  b->watch_pull_in = 0;
+  printf("  frequency error %.1f MHz at the first beat\n", frequency_error_mhz(b));
+  if (b->loop_on < 0) r->pull_in = -1;
+  else r->pull_in = b->pull_in_end < b->loop_on ? 0 : (b->pull_in_end - b->loop_on + 1) * b->p;
+  printf("  first valid LLR beat %lld symbols after reset release, clock within %.1f ppm %lld symbols "
+         "after the loop started\n",
+         r->acquire_symbols, ACQ_PULL_IN_PPM, r->pull_in);
   sprintf(what, "%s: cold start within %lld symbols (%lld)", tc->name, ACQ_TARGET_SYMBOLS,
           r->acquire_symbols);
   acq_check(r->acquire_symbols <= ACQ_TARGET_SYMBOLS, what);
 
+  /* Shorten the timing step for relocks and commit the tracking gain, on request */
+  if (relock_dwell2 > 0) reg_write(b, MSL_SEQ_STEP(2), relock_dwell2 | (2 * relock_dwell2 << 16));
+  if (track_kp >= 0) {
+    uint32_t sf;
+    reg_write(b, MSL_CFG_TIM, (uint32_t)track_kp | (settings.tim_ki << 8));
+    sf = reg_read(b, MSL_SF_COUNT);
+    reg_write(b, MSL_COMMIT_SF, sf + 2);
+    printf("  proportional gain shift %d committed at superframe %u\n", track_kp, sf + 2);
+  }
+
+  /* Bit errors of each superframe from lock, on request */
+  if (ber_trace > 0) {
+    int sf;
+    for (sf = 0; sf < ber_trace; sf++) {
+      long long bits = 0, errors = 0;
+      b->matched = sf > 0;
+      b->counting = 1;
+      b->bits = 0;
+      b->errors = 0;
+      if (sf == 0) b->rx_sf = -1;
+      run_cycles(b, b->geom.blocks_per_sf);
+      b->counting = 0;
+      bits = b->bits;
+      errors = b->errors;
+      printf("  superframe %d after lock: %lld bit errors in %lld bits, residual clock %.3f ppm, frequency error "
+             "%.1f MHz\n",
+             sf, errors, bits, residual_ppm(b), frequency_error_mhz(b));
+    }
+  }
+
   /* Locked traffic */
+  b->watch_jitter = 1;
   measure_ber(b, ACQ_BER_SUPERFRAMES, &r->bits, &r->errors);
+  b->watch_jitter = 0;
+  if (b->jitter_count > 1) {
+    double mean = b->jitter_sum / b->jitter_count, applied_mean = b->applied_sum / b->jitter_count;
+    r->jitter = sqrt(fmax(b->jitter_square / b->jitter_count - mean * mean, 0.0));
+    applied = sqrt(fmax(b->applied_square / b->jitter_count - applied_mean * applied_mean, 0.0));
+  }
+  printf("  NCO against the channel delay: %.5f sample rms, %.5f with the 6-bit phase, over %lld cycles\n",
+         r->jitter, applied, b->jitter_count);
   value = reg_read(b, MSL_FRM_STATUS);
   r->swapped = (value & MSL_FRM_STATUS_SWAP) != 0;
   r->residual_ppm = residual_ppm(b);
@@ -718,8 +823,8 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
     r->relock_symbols = wait_first_beat(b, start, limit);
     losses = reg_read(b, MSL_MON_LOCK_LOSS);
     value = reg_read(b, MSL_MON_RELOCK);
-    printf("  relock %lld symbols after the loss, %u loss events, %u relocks\n", r->relock_symbols,
-           losses, value);
+    printf("  relock %lld symbols after the loss, %u loss events, %u relocks, frequency error %.1f MHz\n",
+           r->relock_symbols, losses, value, frequency_error_mhz(b));
     if (tc->relock == RELOCK_TIMING) {
       printf("  %d range errors, NCO delay now %d\n", b->range_errors,
              (int)msl_wrap((msl_rx_probe(b->model)->timing.tim_status >> 16) & 0x3ff, 10));
@@ -824,6 +929,12 @@ static int acq_override(acq_case_t *tc, const char *text) {
   else if (!strcmp(name, "limit")) acquire_limit = (long long)value;
   else if (!strcmp(name, "twin")) tc->twin = (int)value;
   else if (!strcmp(name, "sync_trace")) sync_trace = (int)value;
+  else if (!strcmp(name, "ber_trace")) ber_trace = (int)value;
+  else if (!strcmp(name, "relock_dwell2")) relock_dwell2 = (uint32_t)value;
+  else if (!strcmp(name, "track_kp")) track_kp = (int)value;
+  else if (!strcmp(name, "spread_cfo")) spread_ghz = value;
+  else if (!strcmp(name, "draw")) acq_draw = (int)value;
+  else if (!strcmp(name, "draws")) acq_draws = (int)value;
   else if (!strcmp(name, "tau")) tc->timing_phase = value;
   else if (!strcmp(name, "format")) acq_format = (int)value;
   else if (!strcmp(name, "kp")) settings.tim_kp = (uint32_t)value;
@@ -849,8 +960,9 @@ static void print_row(const acq_case_t *tc, const acq_result_t *r) {
   else sprintf(relock, "%lld", r->relock_symbols);
   if (r->bits > 0) sprintf(ber, "%.2e", (double)r->errors / r->bits);
   else sprintf(ber, "none");
-  printf("ROW | %s | %s | %+.1f GHz | %s | %s | %s | %.0f s |\n", tc->p == 128 ? "large" : tc->p == 64 ? "small" : "P = 32",
-         tc->name, tc->cfo_hz / 1e9, acquire, relock, ber, r->seconds);
+  printf("ROW | %s | %s | %+.1f GHz | %s | %s | %s | %lld | %.4f | %.0f s |\n",
+         tc->p == 128 ? "large" : tc->p == 64 ? "small" : "P = 32", tc->name, tc->cfo_hz / 1e9, acquire, relock,
+         ber, r->pull_in, r->jitter, r->seconds);
 }
 
 #ifdef __cplusplus
@@ -879,6 +991,156 @@ static void run_exchanged(int p) {
   acq_check(r.swapped, "exchanged: X and Y found exchanged and swapped back");
 }
 
+/* Cold starts over several channel draws at each offset, with the slowest and the worst BER */
+static void run_spread(int p, const double *offsets, int count) {
+  int first_draw = acq_draw, k, draw;
+  for (k = 0; k < count; k++) {
+    long long fastest = -1, slowest = -1, slowest_pull_in = -1;
+    double worst_ber = 0.0, worst_jitter = 0.0;
+    if (fabs(spread_ghz) < 10.0 && fabs(offsets[k] / 1e9 - spread_ghz) > 1e-6) continue;
+    for (draw = first_draw; draw < first_draw + acq_draws; draw++) {
+      acq_case_t tc = impaired_case(p, offsets[k]);
+      acq_result_t r;
+      char name[32];
+      long long symbols;
+      acq_draw = draw;
+      sprintf(name, "draw %d", draw);
+      tc.name = name;
+      tc.relock = RELOCK_NONE;
+      acq_run(&tc, &r);
+      print_row(&tc, &r);
+      symbols = r.acquire_symbols < 0 ? -r.acquire_symbols : r.acquire_symbols;
+      if (symbols > slowest) slowest = symbols;
+      if (r.acquire_symbols >= 0 && (fastest < 0 || r.acquire_symbols < fastest)) fastest = r.acquire_symbols;
+      if (r.pull_in > slowest_pull_in) slowest_pull_in = r.pull_in;
+      if (r.bits == 0) worst_ber = 1.0;
+      else if ((double)r.errors / r.bits > worst_ber) worst_ber = (double)r.errors / r.bits;
+      if (r.jitter > worst_jitter) worst_jitter = r.jitter;
+    }
+    printf("SPREAD | %s | %+.1f GHz | %d | %lld | %lld | %lld | %.2e | %.4f |\n",
+           p == 128 ? "large" : p == 64 ? "small" : "P = 32", offsets[k] / 1e9, acq_draws, fastest, slowest,
+           slowest_pull_in, worst_ber, worst_jitter);
+  }
+  acq_draw = first_draw;
+}
+
+/* Root-raised-cosine pulse, roll-off 0.1, time in symbols */
+static double rrc_pulse(double t) {
+  const double beta = 0.1;
+  double x = 4.0 * beta * t;
+  if (fabs(t) < 1e-9) return 1.0 - beta + 4.0 * beta / M_PI;
+  if (fabs(fabs(x) - 1.0) < 1e-9)
+    return beta / sqrt(2.0) * ((1 + 2 / M_PI) * sin(M_PI / (4 * beta)) + (1 - 2 / M_PI) * cos(M_PI / (4 * beta)));
+  return (sin(M_PI * t * (1 - beta)) + x * cos(M_PI * t * (1 + beta))) / (M_PI * t * (1 - x * x));
+}
+
+#define INTERP_SYMBOLS 4096
+#define INTERP_SPAN 40
+#define INTERP_RMS 100.0
+
+/* Band-limited test signal of one real lane at a position in samples */
+static double interp_signal(const double *symbols, double position) {
+  double t = position / 2.0, sum = 0.0;
+  int k, centre = (int)floor(t);
+  for (k = centre - INTERP_SPAN; k <= centre + INTERP_SPAN; k++)
+    if (k >= 0 && k < INTERP_SYMBOLS) sum += symbols[k] * rrc_pulse(t - k);
+  return sum;
+}
+
+/* Farrow interpolator of the bit-exact model and its twin against an ideal fractional delay */
+static void run_interp(void) {
+  const int p = 32, s = 64, blocks = 48, first = 16;
+  static double symbols[4][INTERP_SYMBOLS];
+  static double ideal[4][64][48 * 64];
+  static double fixed_out[64][4][48 * 64];
+  static double twin_out[64][4][48 * 64];
+  double signal = 0.0, worst_fixed = -200.0, worst_twin = -200.0, worst_step = -200.0, scale;
+  double zero_twin = 0.0, worst_gap = 0.0;
+  uint64_t state = 12345;
+  int lane, u, c, n, k;
+
+  /* Random QPSK levels per real lane */
+  for (lane = 0; lane < 4; lane++)
+    for (k = 0; k < INTERP_SYMBOLS; k++) {
+      state = state * 6364136223846793005ULL + 1442695040888963407ULL;
+      symbols[lane][k] = (state >> 63) ? 1.0 : -1.0;
+    }
+  for (n = 0; n < 4096; n++) signal += interp_signal(symbols[0], 200.0 + n) * interp_signal(symbols[0], 200.0 + n);
+  scale = INTERP_RMS / sqrt(signal / 4096);
+  printf("interp: P = %d, RRC roll-off 0.1 at two samples per symbol, %.0f LSB rms per real lane\n", p, INTERP_RMS);
+
+  for (u = 0; u < 64; u++) {
+    msl_timing_model_t *model = msl_timing_create(p);
+    msl_timing_float_t *twin = msl_timing_float_create(p);
+    static msl_timing_in_t in;
+    static msl_timing_fin_t fin;
+    static msl_timing_out_t out;
+    static msl_timing_fout_t fout;
+    memset(&in, 0, sizeof(in));
+    memset(&fin, 0, sizeof(fin));
+    for (c = 0; c < blocks + 12; c++) {
+      in.rst_n = fin.rst_n = c >= 2;
+      in.reg_tim_load = fin.reg_tim_load = c == 3;
+      in.reg_tim_phase = fin.reg_tim_phase = u << 10;
+      for (n = 0; n < s; n++)
+        for (lane = 0; lane < 4; lane++) {
+          double value = scale * interp_signal(symbols[lane], 400.0 + c * s + n);
+          int code = (int)floor(value + 0.5);
+          int *dest = lane < 2 ? in.ing_x : in.ing_y;
+          double *fdest = lane < 2 ? fin.ing_x : fin.ing_y;
+          dest[2 * n + (lane & 1)] = code;
+          fdest[2 * n + (lane & 1)] = value;
+        }
+      msl_timing_step(model, &in, &out);
+      msl_timing_float_step(twin, &fin, &fout);
+
+      /* Output of cycle c is the block that entered L_TIM cycles earlier */
+      if (c >= first + 9 && c - 9 < blocks)
+        for (n = 0; n < s; n++)
+          for (lane = 0; lane < 4; lane++) {
+            int at = (c - 9) * s + n;
+            const int *src = lane < 2 ? out.tim_x : out.tim_y;
+            const double *fsrc = lane < 2 ? fout.tim_x : fout.tim_y;
+            fixed_out[u][lane][at] = src[2 * n + (lane & 1)];
+            twin_out[u][lane][at] = fsrc[2 * n + (lane & 1)];
+            ideal[lane][u][at] = scale * interp_signal(symbols[lane], 400.0 + at - u / 64.0);
+          }
+    }
+    msl_timing_destroy(model);
+    msl_timing_float_destroy(twin);
+  }
+
+  /* Error against the ideal delay, and the change of that error between neighbouring phases */
+  for (u = 0; u < 64; u++) {
+    double e_fixed = 0.0, e_twin = 0.0, e_step = 0.0, power = 0.0;
+    int next = u + 1;
+    for (lane = 0; lane < 4; lane++)
+      for (n = (first + 1) * s; n < (blocks - 1) * s; n++) {
+        double ref = ideal[lane][u][n], ef = fixed_out[u][lane][n] - ref, et = twin_out[u][lane][n] - ref;
+        power += ref * ref;
+        e_fixed += ef * ef;
+        e_twin += et * et;
+        if (next < 64) {
+          double en = twin_out[next][lane][n] - ideal[lane][next][n];
+          e_step += (en - et) * (en - et);
+        }
+      }
+    e_fixed = 10 * log10(e_fixed / power + 1e-30);
+    e_twin = 10 * log10(e_twin / power + 1e-30);
+    e_step = next < 64 ? 10 * log10(e_step / power + 1e-30) : -200.0;
+    if (u == 0) zero_twin = e_twin;
+    else if (fabs(e_fixed - e_twin) > worst_gap) worst_gap = fabs(e_fixed - e_twin);
+    if (u % 8 == 0) printf("  u = %2d: error %.1f dB fixed point, %.1f dB floating point, %.1f dB change to u + 1\n", u, e_fixed, e_twin, e_step);
+    if (e_fixed > worst_fixed) worst_fixed = e_fixed;
+    if (e_twin > worst_twin) worst_twin = e_twin;
+    if (e_step > worst_step) worst_step = e_step;
+  }
+  printf("INTERP | worst error %.1f dB fixed point, %.1f dB floating point, %.1f dB between neighbouring phases |\n",
+         worst_fixed, worst_twin, worst_step);
+  acq_check(zero_twin < -200.0, "interp: the twin passes the input unchanged at u = 0");
+  acq_check(worst_gap < 0.5, "interp: fixed-point error within 0.5 dB of the twin at every phase");
+}
+
 /* Run one named scenario of a build, returns the number of failed checks */
 int msl_acquire_test(int p, const char *scenario) {
   static const double offsets[3] = {-2.5e9, 0.0, 2.5e9};
@@ -893,6 +1155,10 @@ int msl_acquire_test(int p, const char *scenario) {
       acq_run(&tc, &r);
       print_row(&tc, &r);
     }
+  } else if (!strcmp(scenario, "interp")) {
+    run_interp();
+  } else if (!strcmp(scenario, "spread")) {
+    run_spread(p, offsets, 3);
   } else if (!strcmp(scenario, "cold")) {
 
     /* Give up at twice the target to keep a failing run inside the regression budget */
