@@ -86,6 +86,8 @@ acquisition:
 	  -Idv/model -Idv/channel -Isw/include -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd \
 	  dv/units/acquire/test_acquire.c dv/model/*.c dv/channel/msl_channel.c -lm \
 	  -o $(BUILD_DIR)/acquisition/acquire; \
+	echo "interpolator against an ideal fractional delay started"; \
+	interp_rc=0; $(BUILD_DIR)/acquisition/acquire 32 interp >$(BUILD_DIR)/acquisition/interp.log 2>&1 || interp_rc=1; \
 	pids=""; for p in 128 64; do \
 	  args="draws=$${DRAWS:-8} $${ACQ_ARGS} $$(printenv ACQ_ARGS_$$p || true)"; \
 	  echo "acquisition runs of P = $$p started with $$args"; \
@@ -97,14 +99,15 @@ acquisition:
 	    done; exit $$rc ) & \
 	  pids="$$pids $$!"; \
 	done; rc=0; for p in $$pids; do wait $$p || rc=1; done; \
-	echo "| Build | Case | Offset | Symbols to first valid LLR | Relock symbols | BER after lock | Pull-in symbols | NCO jitter (sample rms) | Model time |"; \
-	echo "|---|---|---|---|---|---|---|---|---|"; \
+	echo "| Build | Case | Offset | Symbols to first valid LLR | Relock symbols | BER after lock | Pull-in symbols | NCO jitter (sample rms) | Applied phase jitter (sample rms) | Model time |"; \
+	echo "|---|---|---|---|---|---|---|---|---|---|"; \
 	grep -h '^ROW' $(BUILD_DIR)/acquisition/p128.log $(BUILD_DIR)/acquisition/p64.log | sed 's/^ROW //'; \
 	echo; \
-	echo "| Build | Offset | Draws | Fastest cold start | Slowest cold start | Slowest pull-in | Worst BER after lock | Worst NCO jitter |"; \
-	echo "|---|---|---|---|---|---|---|---|"; \
+	echo "| Build | Offset | Draws | Fastest cold start | Slowest cold start | Slowest pull-in | Worst BER after lock | Worst NCO jitter | Worst applied phase jitter |"; \
+	echo "|---|---|---|---|---|---|---|---|---|"; \
 	grep -h '^SPREAD' $(BUILD_DIR)/acquisition/p128.log $(BUILD_DIR)/acquisition/p64.log | sed 's/^SPREAD //'; \
-	exit $$rc
+	echo; grep -E '^(INTERP|pass|FAIL)' $(BUILD_DIR)/acquisition/interp.log || interp_rc=1; \
+	[ $$interp_rc -eq 0 ] && exit $$rc || exit 1
 
 # Synthesize each unique module of the shipped builds on ASAP7 and time it at the slow corner
 SYNTH_JOBS ?= 2

@@ -86,6 +86,7 @@ typedef struct {
   double residual_ppm;
   long long pull_in;
   double jitter;
+  double applied_jitter;
   double seconds;
 } acq_result_t;
 
@@ -202,6 +203,9 @@ static int ber_trace;
    already holds the clock */
 static uint32_t relock_dwell2;
 static int track_kp = -1;
+
+/* Proportional gain applied when the sequencer leaves the timing step of a cold start */
+static int gear_kp = -1;
 
 /* Single offset of the spread in GHz, all three when out of range */
 static double spread_ghz = 99.0;
@@ -547,6 +551,11 @@ static long long wait_first_beat(acq_bench_t *b, long long start, long long limi
         printf("\n");
       }
     }
+    if (step != last && last == 2 && step == 3 && gear_kp >= 0 && !b->ever_locked) {
+      reg_write(b, MSL_CFG_TIM, (uint32_t)gear_kp | (settings.tim_ki << 8));
+      reg_write(b, MSL_CMD, MSL_CMD_APPLY_NOW);
+      printf("  proportional gain shift %d applied at cycle %lld\n", gear_kp, b->cycle);
+    }
     if (step != last) {
       uint32_t frame = reg_read(b, MSL_FRM_STATUS), timing = reg_read(b, MSL_TIM_STATUS);
       uint32_t align = reg_read(b, MSL_MON_ALIGN), loss = reg_read(b, MSL_MON_LOCK_LOSS);
@@ -681,7 +690,6 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
   uint32_t value;
   char what[160];
   int before = fails;
-  double applied = 0.0;
 
   memset(r, 0, sizeof(*r));
   r->relock_symbols = -1;
@@ -761,10 +769,10 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
   if (b->jitter_count > 1) {
     double mean = b->jitter_sum / b->jitter_count, applied_mean = b->applied_sum / b->jitter_count;
     r->jitter = sqrt(fmax(b->jitter_square / b->jitter_count - mean * mean, 0.0));
-    applied = sqrt(fmax(b->applied_square / b->jitter_count - applied_mean * applied_mean, 0.0));
+    r->applied_jitter = sqrt(fmax(b->applied_square / b->jitter_count - applied_mean * applied_mean, 0.0));
   }
   printf("  NCO against the channel delay: %.5f sample rms, %.5f with the 6-bit phase, over %lld cycles\n",
-         r->jitter, applied, b->jitter_count);
+         r->jitter, r->applied_jitter, b->jitter_count);
   value = reg_read(b, MSL_FRM_STATUS);
   r->swapped = (value & MSL_FRM_STATUS_SWAP) != 0;
   r->residual_ppm = residual_ppm(b);
@@ -932,6 +940,7 @@ static int acq_override(acq_case_t *tc, const char *text) {
   else if (!strcmp(name, "ber_trace")) ber_trace = (int)value;
   else if (!strcmp(name, "relock_dwell2")) relock_dwell2 = (uint32_t)value;
   else if (!strcmp(name, "track_kp")) track_kp = (int)value;
+  else if (!strcmp(name, "gear_kp")) gear_kp = (int)value;
   else if (!strcmp(name, "spread_cfo")) spread_ghz = value;
   else if (!strcmp(name, "draw")) acq_draw = (int)value;
   else if (!strcmp(name, "draws")) acq_draws = (int)value;
@@ -960,9 +969,9 @@ static void print_row(const acq_case_t *tc, const acq_result_t *r) {
   else sprintf(relock, "%lld", r->relock_symbols);
   if (r->bits > 0) sprintf(ber, "%.2e", (double)r->errors / r->bits);
   else sprintf(ber, "none");
-  printf("ROW | %s | %s | %+.1f GHz | %s | %s | %s | %lld | %.4f | %.0f s |\n",
+  printf("ROW | %s | %s | %+.1f GHz | %s | %s | %s | %lld | %.4f | %.4f | %.0f s |\n",
          tc->p == 128 ? "large" : tc->p == 64 ? "small" : "P = 32", tc->name, tc->cfo_hz / 1e9, acquire, relock,
-         ber, r->pull_in, r->jitter, r->seconds);
+         ber, r->pull_in, r->jitter, r->applied_jitter, r->seconds);
 }
 
 #ifdef __cplusplus
@@ -996,7 +1005,7 @@ static void run_spread(int p, const double *offsets, int count) {
   int first_draw = acq_draw, k, draw;
   for (k = 0; k < count; k++) {
     long long fastest = -1, slowest = -1, slowest_pull_in = -1;
-    double worst_ber = 0.0, worst_jitter = 0.0;
+    double worst_ber = 0.0, worst_jitter = 0.0, worst_applied = 0.0;
     if (fabs(spread_ghz) < 10.0 && fabs(offsets[k] / 1e9 - spread_ghz) > 1e-6) continue;
     for (draw = first_draw; draw < first_draw + acq_draws; draw++) {
       acq_case_t tc = impaired_case(p, offsets[k]);
@@ -1016,10 +1025,11 @@ static void run_spread(int p, const double *offsets, int count) {
       if (r.bits == 0) worst_ber = 1.0;
       else if ((double)r.errors / r.bits > worst_ber) worst_ber = (double)r.errors / r.bits;
       if (r.jitter > worst_jitter) worst_jitter = r.jitter;
+      if (r.applied_jitter > worst_applied) worst_applied = r.applied_jitter;
     }
-    printf("SPREAD | %s | %+.1f GHz | %d | %lld | %lld | %lld | %.2e | %.4f |\n",
+    printf("SPREAD | %s | %+.1f GHz | %d | %lld | %lld | %lld | %.2e | %.4f | %.4f |\n",
            p == 128 ? "large" : p == 64 ? "small" : "P = 32", offsets[k] / 1e9, acq_draws, fastest, slowest,
-           slowest_pull_in, worst_ber, worst_jitter);
+           slowest_pull_in, worst_ber, worst_jitter, worst_applied);
   }
   acq_draw = first_draw;
 }
@@ -1055,7 +1065,7 @@ static void run_interp(void) {
   static double fixed_out[64][4][48 * 64];
   static double twin_out[64][4][48 * 64];
   double signal = 0.0, worst_fixed = -200.0, worst_twin = -200.0, worst_step = -200.0, scale;
-  double zero_twin = 0.0, worst_gap = 0.0;
+  double zero_twin = 0.0, worst_gap = -200.0;
   uint64_t state = 12345;
   int lane, u, c, n, k;
 
@@ -1112,7 +1122,7 @@ static void run_interp(void) {
 
   /* Error against the ideal delay, and the change of that error between neighbouring phases */
   for (u = 0; u < 64; u++) {
-    double e_fixed = 0.0, e_twin = 0.0, e_step = 0.0, power = 0.0;
+    double e_fixed = 0.0, e_twin = 0.0, e_step = 0.0, e_gap = 0.0, power = 0.0;
     int next = u + 1;
     for (lane = 0; lane < 4; lane++)
       for (n = (first + 1) * s; n < (blocks - 1) * s; n++) {
@@ -1120,6 +1130,7 @@ static void run_interp(void) {
         power += ref * ref;
         e_fixed += ef * ef;
         e_twin += et * et;
+        e_gap += (ef - et) * (ef - et);
         if (next < 64) {
           double en = twin_out[next][lane][n] - ideal[lane][next][n];
           e_step += (en - et) * (en - et);
@@ -1128,17 +1139,21 @@ static void run_interp(void) {
     e_fixed = 10 * log10(e_fixed / power + 1e-30);
     e_twin = 10 * log10(e_twin / power + 1e-30);
     e_step = next < 64 ? 10 * log10(e_step / power + 1e-30) : -200.0;
+    e_gap = 10 * log10(e_gap / power + 1e-30);
     if (u == 0) zero_twin = e_twin;
-    else if (fabs(e_fixed - e_twin) > worst_gap) worst_gap = fabs(e_fixed - e_twin);
+    if (e_gap > worst_gap) worst_gap = e_gap;
     if (u % 8 == 0) printf("  u = %2d: error %.1f dB fixed point, %.1f dB floating point, %.1f dB change to u + 1\n", u, e_fixed, e_twin, e_step);
     if (e_fixed > worst_fixed) worst_fixed = e_fixed;
     if (e_twin > worst_twin) worst_twin = e_twin;
     if (e_step > worst_step) worst_step = e_step;
   }
-  printf("INTERP | worst error %.1f dB fixed point, %.1f dB floating point, %.1f dB between neighbouring phases |\n",
-         worst_fixed, worst_twin, worst_step);
+  printf("INTERP | worst error %.1f dB fixed point, %.1f dB floating point, %.1f dB between neighbouring phases, "
+         "%.1f dB fixed point against floating point |\n",
+         worst_fixed, worst_twin, worst_step, worst_gap);
   acq_check(zero_twin < -200.0, "interp: the twin passes the input unchanged at u = 0");
-  acq_check(worst_gap < 0.5, "interp: fixed-point error within 0.5 dB of the twin at every phase");
+
+  /* Input and output rounding to one LSB at 100 LSB rms give -47.8 dB */
+  acq_check(worst_gap < -45.0, "interp: fixed point within -45 dB of the twin at every phase");
 }
 
 /* Run one named scenario of a build, returns the number of failed checks */
