@@ -210,6 +210,62 @@ integral path adds the synthesizer delay to it. The proportional gain per
 block (the TED gain times 2^-kp) must stay well below the inverse of that
 delay, and the integral gain must be much smaller again.
 
+Choosing the gains
+------------------
+
+On the acceptance channel the detector of the dispersion unit peaks at
+about 390 for a timing error of half a sample, so its slope near lock is
+about 1,200 per sample. The proportional path can therefore move the NCO by
+at most 390 x 2^-(16+kp) sample per cycle. A sampling-clock offset moves the
+signal by S times that offset per cycle until the integral path has taken it
+up. Where the proportional path cannot follow, the phase slips by whole
+symbols and the integral path pulls in only on the mean error of the slips,
+which is several times slower. ki = 0 is the largest integral gain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Large build
+     - Small build
+   * - Drift at 20 ppm (sample per cycle)
+     - 5.1e-3
+     - 2.6e-3
+   * - Largest proportional step at kp = 1 and kp = 2 (sample per cycle)
+     - 3.0e-3, 1.5e-3
+     - 3.0e-3, 1.5e-3
+   * - Proportional loop delay (cycles)
+     - 53
+     - 50
+   * - Loop gain times loop delay at kp = 1 and kp = 2 (rad)
+     - 0.50, 0.25
+     - 0.47, 0.23
+   * - Pull-in of 20 ppm to within 0.5 ppm at kp = 2, ki = 0 (cycles)
+     - 6,770 to 9,420
+     - 1,820 to 3,260
+   * - The same at kp = 1, ki = 0 (cycles)
+     - 1,580 to 3,060
+     - not faster than kp = 2
+
+The pull-in figures come from 24 cold starts of each build (``make
+acquisition``, and ``ACQ_ARGS_128="kp=1 dwell2=3000"`` for kp = 1). In one
+small-build draw the noise of the integral path took the clock past 0.5 ppm
+again after 8,520 cycles. The equalizer cannot converge on a slipping phase,
+so the timing step must last until the offset left is inside the hold-in
+range of the proportional path. That range is 5.8 ppm at kp = 2 and 11.6 ppm
+at kp = 1 in the large build, and 11.6 ppm at kp = 2 in the small build, so
+it is reached well before the 0.5 ppm of the table. In the large build
+kp = 1 shortens the pull-in about threefold, while kp = 0 rings on the loop
+delay and is slower again. In the small build kp = 1 triples the NCO jitter
+without a faster pull-in, so keep kp = 2 there.
+
+The integral path keeps the clock through a loss of lock and a range error,
+so a relock needs no pull-in. After the first lock you can therefore shorten
+the dwell of the timing step to a few hundred cycles, and in the large build
+you can commit kp = 2 if the cold start used kp = 1, which halves the NCO
+jitter.
+
 Status
 ------
 
