@@ -256,8 +256,8 @@ so the timing step must last until the offset left is inside the hold-in
 range of the proportional path. That range is 5.8 ppm at kp = 2 and 11.6 ppm
 at kp = 1 in the large build, and 11.6 ppm at kp = 2 in the small build, so
 it is reached well before the 0.5 ppm of the table. In the large build
-kp = 1 shortens the pull-in about threefold, while kp = 0 rings on the loop
-delay and is slower again. In the small build kp = 1 triples the NCO jitter
+kp = 1 shortens the pull-in about threefold. kp = 0 rang on the loop delay
+and pulled in more slowly than kp = 1 in the draw that was tried. In the small build kp = 1 triples the NCO jitter
 without a faster pull-in, so keep kp = 2 there.
 
 The integral path keeps the clock through a loss of lock and a range error,
