@@ -7,21 +7,26 @@ BUILD_DIR ?= build
 TEST ?=
 export TMPDIR := /tmp
 
-.PHONY: all test sim longtest lint elab formal mutants accuracy acquisition synth clean
+.PHONY: all test sim regress lint elab formal mutants accuracy acquisition synth clean
 
 all: lint elab formal test
 
-# Run every registered test
+# Share one object cache between the testbench builds and the mutant copies
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+ALL_LISTS := --list dv/tests.list --list dv/long_tests.list
+
+# Run the CI tier
 test:
 	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS)
 
-# Run the tests named in TEST
+# Run the tests named in TEST, from either list
 sim:
-	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS) $(TEST)
+	@[ -n "$(TEST)" ] || { echo "name the tests with TEST=\"name ...\""; exit 1; }
+	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS) $(ALL_LISTS) $(TEST)
 
-# Run the long sweeps of dv/long_tests.list, or those named in TEST
-longtest:
-	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS) --list dv/long_tests.list $(TEST)
+# Run every test of both lists
+regress:
+	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS) $(ALL_LISTS)
 
 # Lint each shipped build with Verilator and slang, the builds side by side
 lint:

@@ -1,19 +1,19 @@
 #!/usr/bin/env bash
-# Regression runner for the tests of dv/tests.list
+# Regression runner
 set -u -o pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
 build_dir=build
 jobs=$(nproc)
 run_timeout=1500
-test_list=dv/tests.list
+lists=()
 selected=()
 while [ $# -gt 0 ]; do
   case "$1" in
     --build-dir) build_dir=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     --timeout) run_timeout=$2; shift 2 ;;
-    --list) test_list=$2; shift 2 ;;
+    --list) lists+=("$2"); shift 2 ;;
     *) selected+=("$1"); shift ;;
   esac
 done
@@ -22,7 +22,11 @@ command -v /usr/bin/time >/dev/null || { echo "missing tool: /usr/bin/time"; exi
 
 trim() { local s="$1"; s="${s#"${s%%[![:space:]]*}"}"; printf '%s' "${s%"${s##*[![:space:]]}"}"; }
 
-# Read the test list
+# Read the test lists
+[ ${#lists[@]} -gt 0 ] || lists=(dv/tests.list)
+for list in "${lists[@]}"; do
+  [ -f "$repo/$list" ] || { echo "missing test list: $list"; exit 1; }
+done
 names=(); builds=(); dirs=(); args=(); posts=()
 while IFS= read -r line; do
   case "$line" in ''|'#'*) continue ;; esac
@@ -35,12 +39,14 @@ while IFS= read -r line; do
   fi
   names+=("$name"); builds+=("$build"); dirs+=("$dir")
   args+=("$(trim "${plus:-}")"); posts+=("$(trim "${post:-}")")
-done <"$repo/$test_list"
+done < <(for list in "${lists[@]}"; do cat "$repo/$list"; done)
 
 if [ ${#names[@]} = 0 ]; then
   echo "no test selected"
   exit 1
 fi
+duplicate=$(printf '%s\n' "${names[@]}" | sort | uniq -d | head -1)
+[ -z "$duplicate" ] || { echo "test listed twice: $duplicate"; exit 1; }
 for s in "${selected[@]}"; do
   found=0
   for n in "${names[@]}"; do [ "$n" = "$s" ] && found=1; done
@@ -52,7 +58,7 @@ known=" $(grep -v '^#' "$repo/dv/known_failures.list" | tr '\n' ' ') "
 
 # Share object files between testbench builds of one run when ccache is there
 if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR="${CCACHE_DIR:-$build_dir/ccache}" CCACHE_BASEDIR="${CCACHE_BASEDIR:-$build_dir}"
+  export OBJCACHE=ccache CCACHE_DIR="${CCACHE_DIR:-$build_dir/ccache}" CCACHE_BASEDIR="${CCACHE_BASEDIR:-$repo}"
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
@@ -64,13 +70,23 @@ fi
 # follows as a second make. In one make with -j, Verilator's two-target hier
 # rules can verilate a block twice at once and leave a partial block library.
 verilate_and_make() {
-  local top=$1 obj=$2 build=$3 dir=$4 mk
+  local top=$1 obj=$2 build=$3 dir=$4 lib=$5 mk sources=(-f "rtl/msl_$build.f") kind
+
+  # Link the FFT cores from the libraries in place of rtl/cdc/msl_fft_core.v
+  if [ -n "$lib" ]; then
+    flatten_list "rtl/msl_$build.f" | grep -v '/msl_fft_core\.v$' >"$obj/rtl.f"
+    sources=(-f "$obj/rtl.f" dv/verilator/msl_fft_core_stub.sv)
+    for kind in forward inverse; do
+      sources+=("$lib/$kind/msl_fft_lib_$kind.sv" "$lib/$kind/libmsl_fft_lib_$kind.a")
+    done
+  fi
+
   verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique \
       --hierarchical dv/verilator/hier.vlt \
       --top-module "$top" -Mdir "$obj" -o "V$top" \
       +incdir+dv/model +incdir+dv/channel +incdir+dv/top +incdir+"$dir" \
-      -f "rtl/msl_$build.f" \
+      "${sources[@]}" \
       $(ls dv/sva/*.sv 2>/dev/null) $(ls "$dir"/*.sv) \
       $(ls dv/model/*.c dv/channel/*.c "$dir"/*.c 2>/dev/null) \
       -CFLAGS "-I$repo/dv/model -I$repo/dv/channel -I$repo/sw/include" \
@@ -80,8 +96,63 @@ verilate_and_make() {
   make -C "$obj" -j "$build_jobs" -f $mk OPT_FAST="$opt_fast" OPT_SLOW=-O0 OPT_GLOBAL=-O1
 }
 
+# Print the files of a Verilator file list, nested lists expanded
+flatten_list() {
+  local line
+  while IFS= read -r line || [ -n "$line" ]; do
+    case "$line" in
+      -f\ *) flatten_list "${line#-f }" ;;
+      *) printf '%s\n' "$line" ;;
+    esac
+  done <"$1"
+}
+
+# Compile the forward and inverse FFT cores of one build as two libraries, with
+# their bound checkers inside. Verilator 5.052 does not match the parameters of a
+# hierarchical FFT block to its instances and compiles every core flat into each
+# testbench that holds it, which made the FFT most of the build time.
+make_fft_lib() {
+  local build=$1 lib=$2 opt_fast=$3 kind inverse pids=() rc=0
+  for kind in forward inverse; do
+    inverse=0
+    [ $kind = inverse ] && inverse=1
+    ( verilator --cc --lib-create "msl_fft_lib_$kind" --prefix "Vmsl_fft_lib_$kind" \
+          --top-module msl_fft_lib -GINVERSE=$inverse \
+          --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+          -Mdir "$lib/$kind" -f "rtl/msl_$build.f" $(ls dv/sva/*.sv) dv/verilator/msl_fft_lib.sv &&
+        make -C "$lib/$kind" -j "$build_jobs" -f "Vmsl_fft_lib_$kind.mk" \
+          OPT_FAST="$opt_fast" OPT_SLOW=-O0 OPT_GLOBAL=-O1 ) &
+    pids+=($!)
+  done
+  for kind in "${pids[@]}"; do wait "$kind" || rc=1; done
+  return $rc
+}
+
+# Build the FFT libraries of a build once per run, whichever testbench asks first.
+# They are compiled at -O1 where the top-level testbench of the build uses them.
+build_fft_lib() {
+  local build=$1 lib="$build_dir/$1/fft_lib" opt_fast=-O0
+  [ -n "${members[$build:dv/top]:-}" ] && opt_fast=-O1
+  mkdir -p "$build_dir/$build"
+  (
+    flock 9
+    [ "$(cat "$lib/built" 2>/dev/null)" = "$run_token" ] && exit 0
+    rm -rf "$lib"; mkdir -p "$lib"
+    echo "building the FFT libraries for the $build build"
+    (cd "$repo" && /usr/bin/time -f '%e %M %U %S' -o "$lib.build.time" \
+        bash -c "$(declare -f make_fft_lib); build_jobs=$build_jobs make_fft_lib '$build' '$lib' '$opt_fast'") >"$lib.build.log" 2>&1
+    rc=$?
+    if [ $rc != 0 ]; then
+      echo "build of the FFT libraries ($build) failed, see $lib.build.log"; tail -30 "$lib.build.log"
+      exit 1
+    fi
+    echo "built the FFT libraries for the $build build in $(tail -n1 "$lib.build.time" | cut -d' ' -f1) s"
+    echo "$run_token" >"$lib/built"
+  ) 9>"$lib.lock"
+}
+
 build_tb() {
-  local build=$1 dir=$2 top obj log rc opt_fast=-O0 make_jobs=$build_jobs
+  local build=$1 dir=$2 top obj log rc opt_fast=-O0 make_jobs=$build_jobs lib=""
   top=tb_$(basename "$dir")
   obj="$build_dir/$build/$top"
   log="$obj.build.log"
@@ -91,10 +162,17 @@ build_tb() {
     opt_fast=-O1
     make_jobs=$((build_jobs * 2))
   fi
+
+  # Take the FFT cores from the build's libraries where the testbench holds them
+  if grep -qwE 'msl_(top|cdc|fft_core)' "$repo/$dir"/*.sv; then
+    build_fft_lib "$build" || return 1
+    lib="$build_dir/$build/fft_lib"
+  fi
+
   mkdir -p "$obj"
   echo "building $top for the $build build"
   (cd "$repo" && /usr/bin/time -f '%e %M %U %S' -o "$obj.build.time" \
-      bash -c "$(declare -f verilate_and_make); repo='$repo' build_jobs=$make_jobs opt_fast=$opt_fast verilate_and_make '$top' '$obj' '$build' '$dir'") >"$log" 2>&1
+      bash -c "$(declare -f verilate_and_make flatten_list); repo='$repo' build_jobs=$make_jobs opt_fast=$opt_fast verilate_and_make '$top' '$obj' '$build' '$dir' '$lib'") >"$log" 2>&1
   rc=$?
   if [ $rc = 0 ]; then
     echo "built $top for the $build build in $(tail -n1 "$obj.build.time" | cut -d' ' -f1) s"
@@ -167,6 +245,7 @@ build_jobs=$(( jobs / slots > 1 ? jobs / slots : 1 ))
 test_jobs=$(( jobs / 2 > build_jobs ? jobs / 2 : build_jobs ))
 
 results=$(mktemp -d)/result
+run_token="$$.$(date +%s%N)"
 start=$(date +%s)
 echo "${#names[@]} tests in ${#keys[@]} testbench builds, $slots at a time with $build_jobs compile jobs each"
 running=0
@@ -187,6 +266,13 @@ for key in "${keys[@]}"; do
     printf '%-8s %-16s %8s %8d %8s\n' "$build" "$top" "$secs" $((kb / 1024)) "$(awk -v u="$user" -v s="$sys" 'BEGIN { printf "%.0f", u + s }')"
   else
     printf '%-8s %-16s %8s\n' "$build" "$top" "no time"
+  fi
+done
+for build in $(printf '%s\n' "${keys[@]}" | cut -d: -f1 | sort -u); do
+  t="$build_dir/$build/fft_lib.build.time"
+  if [ -s "$t" ]; then
+    read -r secs kb user sys < <(tail -n1 "$t")
+    printf '%-8s %-16s %8s %8d %8s\n' "$build" "FFT libraries" "$secs" $((kb / 1024)) "$(awk -v u="$user" -v s="$sys" 'BEGIN { printf "%.0f", u + s }')"
   fi
 done
 pass=0; fail=0; xfail=0; xpass=0
