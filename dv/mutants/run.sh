@@ -24,12 +24,11 @@ results="$work/results.tsv"
 command -v /usr/bin/time >/dev/null || { echo "missing tool: /usr/bin/time"; exit 1; }
 mkdir -p "$work/logs"
 
-# Compile each copy at -O0, because the C++ compile dominates a mutant and the runs are short.
-# The Verilator runtime and the C model are the same in every copy, so their objects are kept
-# under the hash of their preprocessed text and reused. The Verilator output is never reused.
-export MAKEFLAGS="CXX=$repo/dv/mutants/cxx.sh"
-export MUTANT_OBJECTS="$work/objects" MUTANT_COPIES="$work"
-rm -rf "$MUTANT_OBJECTS"
+# Share the object cache of make test with every copy. Each copy's runner takes its own root
+# as the ccache base directory, so a file that the mutant leaves unchanged compiles to the same
+# key as in the tree and in every other copy.
+export CCACHE_DIR=${CCACHE_DIR:-$(dirname "$work")/ccache}
+unset CCACHE_BASEDIR
 : >"$results"
 start=$(date +%s)
 
