@@ -70,7 +70,8 @@ fi
 # follows as a second make. In one make with -j, Verilator's two-target hier
 # rules can verilate a block twice at once and leave a partial block library.
 verilate_and_make() {
-  local top=$1 obj=$2 build=$3 dir=$4 lib=$5 mk sources=(-f "rtl/msl_$build.f") kind
+  local top=$1 obj=$2 build=$3 dir=$4 lib=$5 mk sources kind
+  sources=(-f "rtl/msl_$build.f")
 
   # Link the FFT cores from the libraries in place of rtl/cdc/msl_fft_core.v
   if [ -n "$lib" ]; then
