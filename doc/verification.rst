@@ -10,8 +10,10 @@ top-level testbench in ``dv/top/``. Each testbench starts from random flop
 values, runs with the bound assertions of ``dv/sva/`` enabled, has a cycle
 watchdog and ends with one ``TEST PASSED`` or ``TEST FAILED`` line.
 
-The tests are listed in ``dv/tests.list``. ``make test`` builds and runs every
-one of them, and ``make sim TEST="name ..."`` runs the named ones. A test named
+The tests are listed in two files. ``dv/tests.list`` holds the CI tier, which
+``make test`` runs. ``dv/long_tests.list`` holds the rest, and ``make regress``
+runs both lists in one run. ``make sim TEST="name ..."`` runs the named tests
+from either list. A test named
 in ``dv/known_failures.list`` still runs, and its result is reported, but it
 does not fail the regression. Each such test is in the README known issues.
 
@@ -24,10 +26,19 @@ therefore built with hierarchical verilation. ``dv/verilator/hier.vlt`` names
 the modules that are compiled once as separate blocks: the dispersion
 multiplier, the equalizer gradient, the PCPE estimator, and the demapper,
 slicer, frequency and interpolator lanes. The RTL is unchanged by this, and so
-is every check. The FFT core and its stages are not hierarchical blocks.
-They take parameters, and Verilator 5.052 builds a parameterized hierarchical
-block but still compiles its instances flat in the parent, so listing them
-only added a second compile of every FFT.
+is every check.
+
+The FFT cores are compiled separately in another way. Verilator 5.052 builds a
+parameterized hierarchical block but does not match it to its instances, so it
+would still compile every core flat into the parent. ``dv/run_tests.sh``
+therefore compiles the forward and inverse core of each build once per run as
+two Verilator libraries (``--lib-create``), with the butterfly checker bound
+inside. Every testbench that holds the FFT links them through
+``dv/verilator/msl_fft_core_stub.sv`` in place of ``rtl/cdc/msl_fft_core.v``.
+The libraries are compiled at ``-O1`` when the build's top-level testbench is
+in the run, and at ``-O0`` otherwise. The checker's run inside the library was
+shown with a deliberate checker bug on a copy of the tree: ``fft_p32`` stopped
+in cycle 129 on ``a_no_saturation`` in the library's butterfly.
 
 Verilator applies a ``bind`` both inside a hierarchical block and to the stub
 that stands for it in the parent, where the block's internal signals are
@@ -386,7 +397,7 @@ Cases
        X and Y exchanged; one-symbol timing slips; skew change at a commit
      - ``top_loops_*`` (every case at P = 32, and convergence and the
        exchanged case at full width, in ``make test``; the other full-width
-       cases in ``make longtest``)
+       cases in ``make regress``)
      - see the README
 
 Whole-receiver accuracy

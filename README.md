@@ -81,7 +81,7 @@ make lint elab formal test mutants
 | `make formal` | SymbiYosys proofs of the sequencer and the commit registers |
 | `make test` | Every test of `dv/tests.list`, both full-width builds included |
 | `make sim TEST="name ..."` | The named tests |
-| `make longtest [TEST="name ..."]` | The long top-level runs of `dv/long_tests.list` outside CI: acquisition at every offset and clock case, relocks and closed loops at full width, and the reconfiguration cases that move residual dispersion |
+| `make regress [TEST="name ..."]` | The long top-level runs of `dv/long_tests.list` outside CI: acquisition at every offset and clock case, relocks and closed loops at full width, and the reconfiguration cases that move residual dispersion |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy, with the passing runs of `make test` as baselines when both run in one command |
 | `make accuracy` | The fixed-point receiver model against its floating-point twin, both builds, with SciPy's erfc theory |
 | `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds |
@@ -115,8 +115,8 @@ the whole localparam set of its build, so unused parameters are waived.
 | Cold start of the chained model, +2.5 GHz, 20 ppm, every impairment | 1,851,264 symbols large, 687,744 small (limit 2,000,000), BER after lock 2.35e-3 and 2.16e-3 | `acquire_large`, `acquire_small`, `make test` |
 | Relock after a timing range error, chained model, -2.5 GHz | 1,662,336 symbols large, 664,704 small (limit 2,000,000) | `acquire_range_large`, `acquire_range_small`, `make test` |
 | Cold start with X and Y exchanged by the channel, chained model | 1,867,648 symbols large, 704,128 small, BER after lock 2.40e-3 and 3.48e-3 | `acquire_exchanged_large`, `acquire_exchanged_small`, `make test` |
-| Top-level cold start on the impaired channel (dispersion at the full span, polarization rotation, skew, +20 ppm, 200 kHz, Es/N0 near BER 1e-3) | small build 695,936, 695,936 and 720,512 symbols at -2.5, 0 and +2.5 GHz, large build 1,924,992 symbols at +2.5 GHz (limit 2,000,000); relock after a forced loss of frame 41,664, 33,472 and 41,664 symbols small, 58,752 large; BER after lock 2.52e-3, 2.95e-3 and 3.49e-3 small, 1.07e-2 large (see the known issues); every LLR and unit boundary equal to the chained model | `top_acquire_minus_small`, `top_acquire_zero_small` (`make longtest`), `top_acquire_small`, `top_acquire_large` (`make test`) |
-| Top-level timing loop at +20 and -20 ppm with a static timing phase of 0.4 sample, small build, +1 GHz | clock offset left after the integral path 0.112 and 0.015 ppm, NCO delay within -2 to 50 and -1 to 61 for the whole run, no range error | `top_acquire_clock_plus_small`, `top_acquire_clock_minus_small`, `make longtest` |
+| Top-level cold start on the impaired channel (dispersion at the full span, polarization rotation, skew, +20 ppm, 200 kHz, Es/N0 near BER 1e-3) | small build 695,936, 695,936 and 720,512 symbols at -2.5, 0 and +2.5 GHz, large build 1,924,992 symbols at +2.5 GHz (limit 2,000,000); relock after a forced loss of frame 41,664, 33,472 and 41,664 symbols small, 58,752 large; BER after lock 2.52e-3, 2.95e-3 and 3.49e-3 small, 1.07e-2 large (see the known issues); every LLR and unit boundary equal to the chained model | `top_acquire_minus_small`, `top_acquire_zero_small` (`make regress`), `top_acquire_small`, `top_acquire_large` (`make test`) |
+| Top-level timing loop at +20 and -20 ppm with a static timing phase of 0.4 sample, small build, +1 GHz | clock offset left after the integral path 0.112 and 0.015 ppm, NCO delay within -2 to 50 and -1 to 61 for the whole run, no range error | `top_acquire_clock_plus_small`, `top_acquire_clock_minus_small`, `make regress` |
 | Reconfiguration at a named superframe, BER of the superframe after the boundary over the steady state (limit 1.5) | format 1.062, window 0.907, bank 1.202 at P = 32; format 1.135, window 0.979, bank 1.236 small; format 1.213, window 0.957, bank 1.146 large; at +2.5 and -2.5 GHz, with the bank written with the delay-keeping phase, format 1.127 and 1.124 and bank 1.232 and 1.271 small, format 1.177 and 1.278 and bank 1.156 and 1.171 large; each over 62,992 bits after the boundary against 503,936 in the steady state, QPSK to 16QAM at Es/N0 16 dB, with cancel, apply-now and a saturation burst across a bank swap in the same runs | `top_reconfig_*`, `make test` |
 | Cycle slips at the top level | 13 corrections for 16 injected quadrant steps, as the three-pilot vote predicts, counted alike by `MON_SLIP` and the frame unit, two slips in one block included; 0 bit errors outside the symbols before each correcting pilot in 79,236 (P = 32) and 112,592 (large) judged symbols | `top_slips_p32`, `top_slips_small`, `top_slips_large`, `make test` |
 | Relocks at the top level, P = 32, -1 GHz | after loss of signal 247,744 symbols, after loss of frame 57,280, after a timing range error 294,848; one-symbol timing slips corrected in both directions after 24,352 and 24,384 symbols; X and Y exchanged by the channel: one row swap, cold start 275,360 symbols (696,128 small) | `top_loops_signal_p32`, `top_loops_frame_p32`, `top_loops_range_p32`, `top_loops_slip_p32`, `top_loops_exchanged_p32`, `top_loops_exchanged_small`, `make test` |
@@ -443,7 +443,7 @@ No end-to-end run of the fixed scheduler has been made.
   carrier drift of 1e12 Hz/s, during which the frequency word runs away by
   more than 1 GHz and the stream stops. This points at the frequency
   unit's tracking, already the suspect of the BER after lock below.
-- `top_loops_cd_edge_p32` (`make longtest`) does not relock within 2,000,000
+- `top_loops_cd_edge_p32` (`make regress`) does not relock within 2,000,000
   symbols after a carrier step from 0 to +2.5 GHz with full-span dispersion,
   and a P = 32 cold start at -2.5 GHz also failed to find the frame, so the
   P = 32 relock cases run at -1 GHz. The delay-tracking check of that case
@@ -452,9 +452,9 @@ No end-to-end run of the fixed scheduler has been made.
   acquisition runs. `top_acquire_large` (+2.5 GHz, +20 ppm) locks in
   1,924,992 symbols, 4% inside the target, and relocks in 58,752, with a BER
   of 1.07e-2 over four superframes from two superframes after lock (2.6e-3
-  after the relock). `top_acquire_plus_small` (`make longtest`, another
+  after the relock). `top_acquire_plus_small` (`make regress`, another
   channel draw) locks in 695,936 symbols with 2.51e-2 (7.3e-3 after the
-  relock). The large-build sweep of `make longtest` (-2.5 and 0 GHz, both
+  relock). The large-build sweep of `make regress` (-2.5 and 0 GHz, both
   clock cases) and every full-width case of `top_loops_*` in it have not
   been run.
 - `cpr_pairs_small` agrees with the model on every block, but one short 32QAM
