@@ -9,6 +9,12 @@ estimators. A blind fourth-power differential estimator acquires the offset
 over the full range of 2.5 GHz either way, and a pilot-aided estimator tracks
 it once the frame is found. Both feed one shared CORDIC.
 
+The frequency unit owns the carrier frequency. The equalizer keeps the
+common phase of its taps pinned (see the equalizer specification) and the
+carrier phase recovery follows the phase. The tracking estimator only pairs
+pilots that the equalizer filtered with the same taps, so a turn of the taps
+between blocks cannot pull the frequency word away from the carrier.
+
 In this section block t is the block on the input ports in cycle t, and a
 value "registered in cycle c" is visible from cycle c + 1. Right shifts of
 signed values are arithmetic, so ``>>`` truncates toward minus infinity.
@@ -115,12 +121,19 @@ offset in turns per symbol, which is unambiguous within 0.125 turn per symbol.
 
 The tracking estimator (TRACK) works on the output block and uses the pilot
 lanes 32j (j = 0 to P/32 - 1), whose fourth power does not depend on the pilot
-data. Its pairs are pilots (j-1, j) of the same block, plus the pair formed by
-the last pilot of the previous output block and pilot 0 of this block. That
-last pair is used only when the previous output block had TAG_VALID and
-TAG_ALIGNED set, otherwise it adds zero. The block contributes when its own
-TAG_VALID and TAG_ALIGNED are set. The angle of D is then 128 times the
-residual offset in turns per symbol.
+data. Its pairs are pilots (j-1, j) of the same block, for j = 1 to P/32 - 1,
+both polarizations. That is 6 pairs per block in the large build and 2 in the
+small build. The taps of the equalizer change only between blocks, so these
+pairs see the carrier offset left by the NCO and nothing of the taps.
+
+At P = 32 a block holds one pilot, so the only pair is the last pilot of the
+previous output block with pilot 0 of this block. It is used only when the
+previous output block had TAG_VALID and TAG_ALIGNED set, otherwise it adds
+zero. This pair also sees any turn of the taps between the two blocks, which
+the phase pin of the equalizer keeps to a dither around a fixed point.
+
+The block contributes when its own TAG_VALID and TAG_ALIGNED are set. The
+angle of D is then 128 times the residual offset in turns per symbol.
 
 Accumulation and update
 -----------------------
@@ -143,26 +156,57 @@ The CORDIC result ψ (below) of a sum passed in cycle c is ready in cycle
 c + 16 and is used only if mode(c + 16) equals the mode passed with the sum.
 Then, in cycle c + 16:
 
-* COARSE: F and the integral word Fi are both set to 16ψ, and the
-  proportional word Fp is cleared.
-* TRACK: with r = ψ >> 1, Fi becomes sat(Fi + (r >> KI)) and Fp becomes
-  r >> KP.
+* COARSE: F and the integral word Fi are both set to 16ψ.
+* TRACK: with r = ψ >> 1, Fi becomes sat(Fi + (r >> KP)) for the first 8
+  results taken since TRACK was entered, and sat(Fi + (r >> KI)) after them.
 
-In every cycle c in which mode(c) is TRACK, F is registered as sat(Fi + Fp)
-from the values Fi and Fp hold in that cycle, so F follows a result one cycle
-later. Here sat
-clamps to the range -2^21 to 2^21 - 1 (a quarter of the 24-bit range, which is
-0.125 turn per symbol). In HOLD, F, Fi and Fp keep their values. ``frq_est``
-shows F.
+A 4-bit count of the TRACK results taken saturates at 8 and is cleared in
+every cycle in which mode(c) is not TRACK. In every cycle c in which mode(c)
+is TRACK, F is registered as the value Fi holds in that cycle, so F follows a
+result one cycle later. Here sat clamps to the range -2^21 to 2^21 - 1 (a
+quarter of the 24-bit range, which is 0.125 turn per symbol). In HOLD, F and
+Fi keep their values. ``frq_est`` shows F.
 
-The tracking loop is a second-order frequency-locked loop with the gains 2^-KP
-and 2^-KI. KC sets how many blocks are averaged per update in both modes. The
+The tracking loop is a first-order frequency-locked loop. Because r equals the
+residual offset in units of F, the pull-in gain 2^-KP removes that fraction of
+the offset at each update, and the hold gain 2^-KI then sets the noise and the
+drift lag. KC sets how many blocks are averaged per update in both modes. The
 blind estimate of a 16QAM or denser signal carries much more self-noise than
 QPSK, so you should use a larger KC while such a format is acquired.
 The gains are loaded from ``reg_stg_cfg`` in the cycle a block with
 TAG_COMMIT is on the input. The accumulator and the loop filter use the loaded
 values from the next cycle on, because the estimator sums of that block reach
 them later than that in any case.
+
+Tracking performance
+--------------------
+
+The figures below hold for the recommended gains KC = 6, KP = 1 and KI = 3.
+One unit of F is 3,662 Hz in the large build and 1,831 Hz in the small build.
+
+The residual offset after the hand-over must stay within 256 units
+(1.53e-5 turn per symbol, 0.94 MHz large and 0.47 MHz small). A phase ramp of
+2.36e-5 turn per symbol across the widest window (A = 256) costs 64QAM
+0.1 dB at a BER of 1e-3, so the bound leaves room for the noise of the word.
+The pilot pairs span 32 symbols, so the tracking estimator is unambiguous for
+residuals within 65,536 units (1/256 turn per symbol). With KP = 1 each of
+the 8 pull-in updates halves the residual, so any hand-over inside that range
+is brought within 256 units, apart from noise, after 8 updates of 2^KC
+blocks. That is 512 blocks, which is 8 superframes in the large build and 4
+in the small build. The hold gain then averages the pilot noise. The large
+build has 6 pairs per block and the small build 2, so the word of the small
+build wanders about 1.7 times as far for the same gains.
+
+A carrier drift of D Hz/s moves the offset by D / 480e6 Hz per block. The
+loop lags behind it by the drift of one update times 2^KI, which is
+D 2^(KC+KI) / 480e6 Hz. With the recommended gains the loop follows drifts up
+to 4.4e11 Hz/s (small) and 8.8e11 Hz/s (large) within the 256-unit bound. At
+1e12 Hz/s it lags by 1.07 MHz (291 units large, 582 small) and keeps lock.
+The estimator loses the offset only when the lag approaches half its range,
+which takes a drift near 5e13 Hz/s (small) or 1e14 Hz/s (large). The phase
+recovery then fails, the frame unit misses sync words and the sequencer
+relocks through the coarse estimator. The word is clamped and is never driven
+by a turn of the taps, so it cannot run away.
 
 CORDIC
 ------
@@ -190,7 +234,8 @@ N_IT + 1 cycles. The frequency unit uses N_IT = 14 and 36-bit inputs.
 Reset
 -----
 
-``rst_n`` clears θ, F, Fa, Fi, Fp, the accumulator, the block count, the
-registered mode (HOLD), the gains and every tag flop in the pipeline. Data
+``rst_n`` clears θ, F, Fa, Fi, the accumulator, the block count, the count
+of TRACK results, the registered mode (HOLD), the gains and every tag flop in
+the pipeline. Data
 flops are not reset. An output block before the pipeline has filled carries
 the reset tag, which has TAG_VALID clear.

@@ -6,13 +6,14 @@
 #include "msl_model.h"
 
 #define FRQF_TURN (2.0 * 3.14159265358979323846)
+#define FRQF_PULL_UPDATES 8
 
 struct msl_freq_float {
   msl_geom_t geom;
   double theta;
   double word;
   double integral;
-  double prop;
+  int track_updates;
   double acc_re;
   double acc_im;
   int count;
@@ -43,8 +44,8 @@ static void frqf_pair(double u1, double v1, double u0, double v0, double *re, do
 }
 
 /* One block: derotate with the current word, then update the estimate of the mode.
-   Words are in turns per symbol. Gains as the fixed unit: 2^kc blocks per update, 2^-kp and
-   2^-ki loop gains in TRACK. */
+   Words are in turns per symbol. Gains as the fixed unit: 2^kc blocks per update, 2^-kp for the
+   first updates of TRACK and 2^-ki after them. */
 void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int ki, int valid,
                           int aligned, const double *x, const double *y, double *x_out,
                           double *y_out, double *word) {
@@ -77,7 +78,7 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
   } else if (mode == MSL_FRQ_MODE_TRACK) {
     for (pol = 0; pol < 2; pol++) {
       const double *bus = pol ? y_out : x_out;
-      if (model->last_ok)
+      if (subs == 1 && model->last_ok)
         frqf_pair(bus[0], bus[1], model->last_pilot[pol][0], model->last_pilot[pol][1], &sum_re,
                   &sum_im);
       for (j = 1; j < subs; j++)
@@ -93,6 +94,7 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
   }
   model->last_ok = valid && aligned;
 
+  if (mode != MSL_FRQ_MODE_TRACK) model->track_updates = 0;
   if (mode != MSL_FRQ_MODE_COARSE && mode != MSL_FRQ_MODE_TRACK) {
     model->acc_re = 0;
     model->acc_im = 0;
@@ -105,12 +107,12 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
       if (mode == MSL_FRQ_MODE_COARSE) {
         model->word = angle / 4.0;
         model->integral = model->word;
-        model->prop = 0;
       } else {
         double residual = angle / 128.0;
-        model->integral += residual / (double)(1 << ki);
-        model->prop = residual / (double)(1 << kp);
-        model->word = model->integral + model->prop;
+        int shift = model->track_updates < FRQF_PULL_UPDATES ? kp : ki;
+        model->integral += ldexp(residual, -shift);
+        model->word = model->integral;
+        if (model->track_updates < FRQF_PULL_UPDATES) model->track_updates++;
       }
       model->acc_re = 0;
       model->acc_im = 0;

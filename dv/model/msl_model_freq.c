@@ -14,6 +14,7 @@
 #define FRQ_PHASE_BITS 24
 #define FRQ_WORD_MAX ((1 << 21) - 1)
 #define FRQ_WORD_MIN (-(1 << 21))
+#define FRQ_PULL_UPDATES 8
 
 typedef struct {
   int64_t x;
@@ -34,7 +35,7 @@ struct msl_freq_model {
   int word;
   int word_applied;
   int word_integral;
-  int word_prop;
+  int track_updates;
   int mode;
   int mode_prev;
   int64_t acc_x;
@@ -167,7 +168,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   int valid = (in->eq_tag >> MSL_TAG_VALID) & 1;
   int aligned = (in->eq_tag >> MSL_TAG_ALIGNED) & 1;
   int slot_coarse, slot_track, slot_cordic;
-  int word_next, integral_next, prop_next;
+  int word_next, integral_next, updates_next;
 
   msl_freq_peek(model, in->rst_n, out);
   if (!in->rst_n) {
@@ -204,11 +205,11 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   }
   coarse.contribute = valid;
 
-  /* Tracking block sum over pilot pairs of the output */
+  /* Tracking block sum over pilot pairs, within the block unless it holds one pilot */
   memset(&track, 0, sizeof(track));
   for (pol = 0; pol < 2; pol++) {
     const int *bus = pol ? res.frq_y : res.frq_x;
-    if (model->prev_out_ok)
+    if (subs == 1 && model->prev_out_ok)
       add_pair(bus[0], bus[1], model->prev_out_pilot[pol][0], model->prev_out_pilot[pol][1],
                &track.x, &track.y);
     for (j = 1; j < subs; j++) {
@@ -254,21 +255,20 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     }
   }
 
-  /* Loop update */
+  /* Loop update, pull-in gain for the first updates of TRACK */
   word_next = model->word;
   integral_next = model->word_integral;
-  prop_next = model->word_prop;
-  if (model->mode == MSL_FRQ_MODE_TRACK)
-    word_next = clamp_word((int64_t)model->word_integral + model->word_prop);
+  updates_next = model->mode == MSL_FRQ_MODE_TRACK ? model->track_updates : 0;
+  if (model->mode == MSL_FRQ_MODE_TRACK) word_next = model->word_integral;
   if (result.valid && result.mode == model->mode) {
     if (result.mode == MSL_FRQ_MODE_COARSE) {
       word_next = 16 * result.angle;
       integral_next = 16 * result.angle;
-      prop_next = 0;
     } else {
       int r = result.angle >> 1;
-      integral_next = clamp_word((int64_t)model->word_integral + (r >> model->ki));
-      prop_next = r >> model->kp;
+      int shift = model->track_updates < FRQ_PULL_UPDATES ? model->kp : model->ki;
+      integral_next = clamp_word((int64_t)model->word_integral + (r >> shift));
+      if (updates_next < FRQ_PULL_UPDATES) updates_next++;
     }
   }
 
@@ -277,7 +277,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   model->word_applied = model->word;
   model->word = word_next;
   model->word_integral = integral_next;
-  model->word_prop = prop_next;
+  model->track_updates = updates_next;
 
   /* Register the mode and the gains */
   model->mode_prev = model->mode;

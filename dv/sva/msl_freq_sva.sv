@@ -8,7 +8,9 @@ module msl_freq_sva (
     input logic [1:0] frq_mode,
     input logic [23:0] frq_word,
     input logic [23:0] frq_word_applied,
-    input logic [23:0] frq_theta
+    input logic [23:0] frq_theta,
+    input logic [23:0] frq_integral,
+    input logic [3:0] frq_pull_count
 );
 
   // Hold every check until a reset has been seen, because flops start random
@@ -57,6 +59,21 @@ module msl_freq_sva (
       frq_word
   ));
 
+  // TRACK follows the integral word one cycle later
+  a_track_follows :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_mode == FRQ_MODE_TRACK |=> frq_word == $past(
+      frq_integral
+  ));
+
+  // The pull-in count stops at 8 and restarts outside TRACK
+  a_pull_bound :
+  assert property (@(posedge clk) disable iff (checks_off) frq_pull_count <= 4'd8);
+
+  a_pull_restart :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_mode != FRQ_MODE_TRACK |=> frq_pull_count == 4'd0);
+
 endmodule
 
 bind msl_freq msl_freq_sva u_msl_freq_sva (
@@ -67,5 +84,7 @@ bind msl_freq msl_freq_sva u_msl_freq_sva (
     .frq_mode        (frq_mode),
     .frq_word        (frq_word),
     .frq_word_applied(frq_word_applied),
-    .frq_theta       (frq_theta)
+    .frq_theta       (frq_theta),
+    .frq_integral    (frq_integral),
+    .frq_pull_count  (frq_pull_count)
 );

@@ -25,6 +25,8 @@ module msl_freq (
   localparam integer W_ACC = 36;
   localparam integer W_ANG = 18;
   localparam integer W_COUNT = 10;
+  localparam integer W_PULL = 4;
+  localparam [W_PULL-1:0] PULL_UPDATES = 4'd8;
   localparam [W_GAIN-1:0] MAX_KC = 5'd10;
   localparam integer N_IT = 14;
   localparam integer LOG2_P = $clog2(P);
@@ -73,7 +75,7 @@ module msl_freq (
   reg [W_NCO-1:0] frq_word;
   reg [W_NCO-1:0] frq_word_applied;
   reg [W_NCO-1:0] frq_integral;
-  reg [W_NCO-1:0] frq_proportional;
+  reg [W_PULL-1:0] frq_pull_count;
   reg [W_NCO-1:0] frq_theta;
   reg [P*W_NCO-1:0] frq_offset;
   reg [W_TAG-1:0] frq_tag_pipe[1:DEPTH];
@@ -86,9 +88,7 @@ module msl_freq (
   wire [2*2*G*W_Q-1:0] frq_coarse_quad;
   wire [COARSE_PAIRS*2*W_DIFF-1:0] frq_coarse_diff;
   wire [2*2*SUB_BLOCKS*W_Q-1:0] frq_pilot_quad;
-  reg [2*2*W_Q-1:0] frq_last_pilot;
   wire [TRACK_PAIRS*2*W_DIFF-1:0] frq_track_diff;
-  wire frq_cross_enable;
   wire signed [W_BLOCK-1:0] frq_coarse_re;
   wire signed [W_BLOCK-1:0] frq_coarse_im;
   wire signed [W_BLOCK-1:0] frq_track_re;
@@ -113,13 +113,10 @@ module msl_freq (
   wire [1:0] frq_result_mode_out;
   wire signed [W_ANG-2:0] frq_residual;
   wire signed [W_NCO:0] frq_residual_wide;
+  wire frq_pulling;
+  wire [W_GAIN-1:0] frq_shift;
   wire signed [W_NCO:0] frq_integral_step;
-  // The proportional step never uses its top bit
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [W_NCO:0] frq_proportional_step;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [W_NCO:0] frq_integral_sum;
-  wire signed [W_NCO:0] frq_word_sum;
   wire signed [W_NCO-1:0] frq_coarse_word;
   integer stage;
 
@@ -260,37 +257,46 @@ module msl_freq (
     end
   endgenerate
 
-  // Keep the last pilot of each polarization for the next block
-  always @(posedge clk) begin
-    frq_last_pilot[0+:2*W_Q] <= frq_pilot_quad[(SUB_BLOCKS-1)*2*W_Q+:2*W_Q];
-    frq_last_pilot[2*W_Q+:2*W_Q] <= frq_pilot_quad[(2*SUB_BLOCKS-1)*2*W_Q+:2*W_Q];
-  end
-
-  assign frq_cross_enable = frq_tag_pipe[STAGE_PILOT+1][TAG_VALID] &&
-      frq_tag_pipe[STAGE_PILOT+1][TAG_ALIGNED];
-
+  // Pair the pilots of the tracking estimator, within the block where it holds several
   generate
     for (pair = 0; pair < TRACK_PAIRS; pair = pair + 1) begin : g_track_pair
-      localparam integer POL = pair / SUB_BLOCKS;
       localparam integer LATER = pair;
-      wire [2*W_Q-1:0] earlier;
 
-      if (pair % SUB_BLOCKS == 0) begin : g_cross
-        assign earlier = frq_last_pilot[POL*2*W_Q+:2*W_Q];
-      end else begin : g_within
-        assign earlier = frq_pilot_quad[(LATER-1)*2*W_Q+:2*W_Q];
+      if (pair % SUB_BLOCKS != 0) begin : g_within
+        msl_freq_pair u_pair (
+            .clk       (clk),
+            .later_re  (frq_pilot_quad[2*LATER*W_Q+:W_Q]),
+            .later_im  (frq_pilot_quad[(2*LATER+1)*W_Q+:W_Q]),
+            .earlier_re(frq_pilot_quad[2*(LATER-1)*W_Q+:W_Q]),
+            .earlier_im(frq_pilot_quad[(2*LATER-1)*W_Q+:W_Q]),
+            .enable    (1'b1),
+            .diff_re   (frq_track_diff[2*pair*W_DIFF+:W_DIFF]),
+            .diff_im   (frq_track_diff[(2*pair+1)*W_DIFF+:W_DIFF])
+        );
+      end else if (SUB_BLOCKS == 1) begin : g_cross
+        reg  [2*W_Q-1:0] last_pilot;
+        wire             cross_enable;
+
+        // Keep the pilot for the next block
+        always @(posedge clk) last_pilot <= frq_pilot_quad[LATER*2*W_Q+:2*W_Q];
+
+        // Pair across the boundary after a valid aligned block
+        assign cross_enable = frq_tag_pipe[STAGE_PILOT+1][TAG_VALID] &&
+            frq_tag_pipe[STAGE_PILOT+1][TAG_ALIGNED];
+
+        msl_freq_pair u_pair (
+            .clk       (clk),
+            .later_re  (frq_pilot_quad[2*LATER*W_Q+:W_Q]),
+            .later_im  (frq_pilot_quad[(2*LATER+1)*W_Q+:W_Q]),
+            .earlier_re(last_pilot[0+:W_Q]),
+            .earlier_im(last_pilot[W_Q+:W_Q]),
+            .enable    (cross_enable),
+            .diff_re   (frq_track_diff[2*pair*W_DIFF+:W_DIFF]),
+            .diff_im   (frq_track_diff[(2*pair+1)*W_DIFF+:W_DIFF])
+        );
+      end else begin : g_none
+        assign frq_track_diff[2*pair*W_DIFF+:2*W_DIFF] = {(2 * W_DIFF) {1'b0}};
       end
-
-      msl_freq_pair u_pair (
-          .clk       (clk),
-          .later_re  (frq_pilot_quad[2*LATER*W_Q+:W_Q]),
-          .later_im  (frq_pilot_quad[(2*LATER+1)*W_Q+:W_Q]),
-          .earlier_re(earlier[0+:W_Q]),
-          .earlier_im(earlier[W_Q+:W_Q]),
-          .enable    ((pair % SUB_BLOCKS != 0) || frq_cross_enable),
-          .diff_re   (frq_track_diff[2*pair*W_DIFF+:W_DIFF]),
-          .diff_im   (frq_track_diff[(2*pair+1)*W_DIFF+:W_DIFF])
-      );
     end
   endgenerate
 
@@ -385,10 +391,10 @@ module msl_freq (
   assign frq_result_taken = frq_result_valid[CORDIC_DELAY] && (frq_result_mode_out == frq_mode);
   assign frq_residual = frq_angle[W_ANG-1:1];
   assign frq_residual_wide = {{(W_NCO + 2 - W_ANG) {frq_residual[W_ANG-2]}}, frq_residual};
-  assign frq_integral_step = frq_residual_wide >>> frq_ki;
-  assign frq_proportional_step = frq_residual_wide >>> frq_kp;
+  assign frq_pulling = frq_pull_count < PULL_UPDATES;
+  assign frq_shift = frq_pulling ? frq_kp : frq_ki;
+  assign frq_integral_step = frq_residual_wide >>> frq_shift;
   assign frq_integral_sum = {frq_integral[W_NCO-1], frq_integral} + frq_integral_step;
-  assign frq_word_sum = {frq_integral[W_NCO-1], frq_integral} + {frq_proportional[W_NCO-1], frq_proportional};
   assign frq_coarse_word = {{(W_NCO - W_ANG - 4) {frq_angle[W_ANG-1]}}, frq_angle, 4'd0};
 
   // Loop filter
@@ -396,20 +402,22 @@ module msl_freq (
     if (!rst_n) begin
       frq_word <= {W_NCO{1'b0}};
       frq_integral <= {W_NCO{1'b0}};
-      frq_proportional <= {W_NCO{1'b0}};
     end else if (frq_mode == FRQ_MODE_COARSE) begin
       if (frq_result_taken) begin
         frq_word <= frq_coarse_word;
         frq_integral <= frq_coarse_word;
-        frq_proportional <= {W_NCO{1'b0}};
       end
     end else if (frq_mode == FRQ_MODE_TRACK) begin
-      frq_word <= word_clamp(frq_word_sum);
-      if (frq_result_taken) begin
-        frq_integral <= word_clamp(frq_integral_sum);
-        frq_proportional <= frq_proportional_step[W_NCO-1:0];
-      end
+      frq_word <= frq_integral;
+      if (frq_result_taken) frq_integral <= word_clamp(frq_integral_sum);
     end
+  end
+
+  // Count the pull-in updates of TRACK
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) frq_pull_count <= {W_PULL{1'b0}};
+    else if (frq_mode != FRQ_MODE_TRACK) frq_pull_count <= {W_PULL{1'b0}};
+    else if (frq_result_taken && frq_pulling) frq_pull_count <= frq_pull_count + 1'b1;
   end
 
   assign frq_est = {{(W_STATUS - W_NCO) {frq_word[W_NCO-1]}}, frq_word};

@@ -69,6 +69,8 @@ module tb_freq;
   real offset = 0.0;
   real start_phase = 0.3;
   real noise = 0.0;
+  real block_step = 0.0;
+  longint block_count = 0;
   int seed = 1;
   string test_name = "coarse";
   int format_level = 0;
@@ -108,7 +110,8 @@ module tb_freq;
         b = 2 * int'($urandom_range(format_level, 0)) + 1;
         if ($urandom_range(1, 0)) a = -a;
         if ($urandom_range(1, 0)) b = -b;
-        angle = TWO_PI * (offset * real'(symbol_index + k) + start_phase + 0.1 * pol);
+        angle = TWO_PI * (offset * real'(symbol_index + k) + block_step * real'(block_count) +
+                          start_phase + 0.1 * pol);
         re = (a * $cos(angle) - b * $sin(angle)) * (format_level == 0 ? 128.0 : 64.0);
         im = (a * $sin(angle) + b * $cos(angle)) * (format_level == 0 ? 128.0 : 64.0);
         re = re + noise * gauss();
@@ -127,6 +130,7 @@ module tb_freq;
       eq_y[k*W_SYM+:W_SYM] = in_y[k][W_SYM-1:0];
     end
     symbol_index += P;
+    block_count++;
   endtask
 
   // Fully random input symbols
@@ -237,6 +241,7 @@ module tb_freq;
   endtask
 
   real estimate;
+  real expected;
   real tolerance;
   int  blocks;
 
@@ -245,6 +250,7 @@ module tb_freq;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("offset=%f", offset));
     void'($value$plusargs("noise=%f", noise));
+    void'($value$plusargs("step=%f", block_step));
     process::self().srandom(seed);
     model = msl_freq_model_new(P);
     $display("tb_freq: P = %0d, test %s, seed %0d, offset %f", P, test_name, seed, offset);
@@ -299,19 +305,22 @@ module tb_freq;
         $display("coarse estimate off by more than %f", tolerance);
       end
 
-      if (test_name == "track") begin
-        // Track on aligned blocks
+      if (test_name == "track" || test_name == "steps") begin
+        // Track on aligned blocks, with a phase step at every block boundary in the steps test
         eq_tag[TAG_ALIGNED] = 1'b1;
         seq_frq_mode = FRQ_MODE_TRACK;
         for (int b = 0; b < 1500; b++) begin
           if (b % 300 == 0) $display("track block %0d, frq_est %0d", b, $signed(frq_est));
           tick(0);
-          if (b > 1000) check_continuity();
+          if (b > 1000 && test_name == "track") check_continuity();
         end
+
+        // Only the pair across a boundary sees a step there, and it exists at P = 32 alone
+        expected = offset + (SUB_BLOCKS == 1 ? block_step / real'(P) : 0.0);
         estimate = real'($signed(frq_est)) / 16777216.0;
-        $display("track estimate %f cycles per symbol, worst block-edge step %f turn", estimate,
-                 worst_jump);
-        if (estimate - offset > 2.0e-5 || offset - estimate > 2.0e-5) begin
+        $display("track estimate %f cycles per symbol, expected %f, worst block-edge step %f turn",
+                 estimate, expected, worst_jump);
+        if (estimate - expected > 2.0e-5 || expected - estimate > 2.0e-5) begin
           errors++;
           $display("tracking estimate off by more than 2e-5");
         end
