@@ -217,13 +217,39 @@ probabilities, rounded half up. The tables hold for every format code in
 every build. No threshold is a sum of two squares, so an output symbol never
 falls exactly on one.
 
-Decision-directed error
------------------------
+Decision-directed error and phase pin
+-------------------------------------
 
-In DD mode the error is ``cpr_err_x`` / ``cpr_err_y`` as received. The
-carrier recovery delivers the error of a block L_FRQ + L_CPR_ERR cycles after
-the block left ``eq_x`` / ``eq_y``. If ``cpr_err_valid`` is low in that
-cycle, the error of every symbol is zero.
+In DD mode the error of symbol k is the sum of ``cpr_err_x`` / ``cpr_err_y``
+as received and a pin error p, saturated to 12 bits per part. The carrier
+recovery delivers the error of a block L_FRQ + L_CPR_ERR cycles after the
+block left ``eq_x`` / ``eq_y``. If ``cpr_err_valid`` is low in that cycle,
+the error of every symbol is zero, pin error included.
+
+The pin keeps the common phase of the taps still. The carrier recovery
+removes the phase of the signal, so the taps have no use for a common phase,
+and without the pin the DD update integrates any steady phase error of the
+decisions (a residual frequency ramp, or a bias of the phase estimate) into a
+turn of the taps that never stops. The pin error of a block is formed from
+the centre taps that filter the block and from its output symbols z (lanes 0
+to G-1 of both outputs):
+
+.. code-block:: none
+
+   d     = hxx[C] * hyy[C] - hxy[C] * hyx[C]        16-bit taps, exact
+   s     = +1 if (re(d) >= 0) == (im(d) >= 0), else -1
+   p_re  = -s * floor(im(z) / 32)
+   p_im  =  s * floor(re(z) / 32)
+
+A common turn of the taps by φ turns d by 2φ, and s is the sign of
+im(d^2). The pin error is a quarter turn of the symbol at 1/32 of its size,
+which is the error that a phase offset of about 1.8 degrees would give, so it
+turns the taps toward the nearest angle at which d^2 is real. That holds the
+common phase at one of four points a quarter turn apart, and a row swap,
+which negates d, keeps the same points. The pin overrides a steady phase
+error of the decisions of up to about 1.8 degrees. Because the turn acts
+through the update loop, the tap phase then swings slowly around its point,
+by a few degrees at most, instead of turning.
 
 Tap update
 ----------
@@ -276,7 +302,7 @@ error is counted below. ``msl_defs.vh`` gives L_FRQ = 4 and L_CPR_ERR =
      - 32
      - 33
      - 35
-   * - Error select and history read
+   * - Error select with the pin add, and history read
      - 1
      - 1
      - 1
@@ -348,8 +374,10 @@ of 2T products per part (5) with a final add or subtract (1), and rounding
 with saturation (1). Each tap gradient is one ``msl_eq_grad``. The sample
 history for the gradient (2G + T - 2 samples per polarization, 1800 bits per
 cycle in the large build) is kept in an ``msl_ram_1r1w`` of 64 words, and the
-radius error is delayed by L_FRQ + L_CPR_ERR - 7 cycles in a second one of 32
-words (64 at P = 32).
+radius error, or the pin error of a DD block, is delayed by L_FRQ +
+L_CPR_ERR - 7 cycles in a second one of 32 words (64 at P = 32). The pin turn
+of a block takes three stages beside the filter (centre-tap products, pair
+sums, determinant signs) and travels with the block controls.
 
 A bound checker asserts that the taps seen by the lanes change only when an
 update, a start or a swap is applied at a cycle edge, which is always a block
@@ -386,6 +414,13 @@ own seed, as listed in ``dv/tests.list``.
      - random errors on ``cpr_err_x`` / ``cpr_err_y`` with ``cpr_err_valid``
        low one cycle in eight, two DD step sizes
      - none
+   * - ``pin``
+     - QPSK through a fixed polarization rotation, DD errors formed by the
+       testbench as a phase recovery with a constant bias of 1.5 degrees
+       would form them, step code 8
+     - the mean output phase of the last quarter of the run is within
+       3 degrees of that of the third quarter (without the pin it turns
+       by about 10 degrees)
    * - ``random``
      - random samples, modes, formats, step sizes, tags, pulses, tap addresses
        and resets in traffic

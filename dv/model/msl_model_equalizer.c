@@ -7,6 +7,7 @@
 #define EQ_LATENCY 8
 #define EQ_RING 128
 #define EQ_SPAN (2 * MSL_G + MSL_TAPS_MAX)
+#define EQ_PIN_SHIFT 5
 
 typedef struct {
   int live;
@@ -124,6 +125,24 @@ static void eq_reset(msl_equalizer_model_t *m) {
   memset(m->hist, 0, sizeof(m->hist));
   memset(m->slot, 0, sizeof(m->slot));
   eq_cancel_updates(m);
+}
+
+/* Turn of the pin, +1 while the square of the centre determinant has a non-negative angle */
+static int eq_pin_turn(const msl_equalizer_model_t *m) {
+  int c = (m->taps - 1) / 2;
+  int64_t xx_r = eq_tap(m, 0, c, 0), xx_i = eq_tap(m, 0, c, 1);
+  int64_t xy_r = eq_tap(m, 1, c, 0), xy_i = eq_tap(m, 1, c, 1);
+  int64_t yx_r = eq_tap(m, 2, c, 0), yx_i = eq_tap(m, 2, c, 1);
+  int64_t yy_r = eq_tap(m, 3, c, 0), yy_i = eq_tap(m, 3, c, 1);
+  int64_t det_r = xx_r * yy_r - xx_i * yy_i - (xy_r * yx_r - xy_i * yx_i);
+  int64_t det_i = xx_r * yy_i + xx_i * yy_r - (xy_r * yx_i + xy_i * yx_r);
+  return ((det_r >= 0) == (det_i >= 0)) ? 1 : -1;
+}
+
+/* Pin error of one output symbol, a small quarter-turn copy of it */
+static void eq_pin_error(int turn, const int *z, int *e) {
+  e[0] = -turn * (int)msl_shr_floor(z[1], EQ_PIN_SHIFT);
+  e[1] = turn * (int)msl_shr_floor(z[0], EQ_PIN_SHIFT);
 }
 
 /* Radius error of one output symbol */
@@ -244,6 +263,12 @@ void msl_equalizer_step(msl_equalizer_model_t *m, const msl_equalizer_in_t *in,
         eq_radius_error(mode, m->fmt, &slot->x[2 * k], &u->ex[2 * k]);
         eq_radius_error(mode, m->fmt, &slot->y[2 * k], &u->ey[2 * k]);
       }
+    } else if (mode == MSL_EQ_MODE_DD) {
+      int turn = eq_pin_turn(m);
+      for (k = 0; k < MSL_G; k++) {
+        eq_pin_error(turn, &slot->x[2 * k], &u->ex[2 * k]);
+        eq_pin_error(turn, &slot->y[2 * k], &u->ey[2 * k]);
+      }
     }
   }
 
@@ -252,8 +277,10 @@ void msl_equalizer_step(msl_equalizer_model_t *m, const msl_equalizer_in_t *in,
     eq_update_t *u = &m->update[eq_ring(c - EQ_LATENCY - m->err_latency)];
     if (u->live && u->mode == MSL_EQ_MODE_DD) {
       for (k = 0; k < 2 * MSL_G; k++) {
-        u->ex[k] = in->cpr_err_valid ? (int)msl_wrap(in->cpr_err_x[k], MSL_W_ERR) : 0;
-        u->ey[k] = in->cpr_err_valid ? (int)msl_wrap(in->cpr_err_y[k], MSL_W_ERR) : 0;
+        int64_t ex = msl_wrap(in->cpr_err_x[k], MSL_W_ERR) + u->ex[k];
+        int64_t ey = msl_wrap(in->cpr_err_y[k], MSL_W_ERR) + u->ey[k];
+        u->ex[k] = in->cpr_err_valid ? (int)msl_sat(ex, MSL_W_ERR) : 0;
+        u->ey[k] = in->cpr_err_valid ? (int)msl_sat(ey, MSL_W_ERR) : 0;
       }
     }
   }

@@ -100,6 +100,15 @@ void msl_equalizer_float_peek(const msl_equalizer_float_t *m, int rst_n, msl_equ
   out->eq_tag = slot->tag;
 }
 
+/* Pin turn from the centre taps, +1 while the square of their determinant has a non-negative angle */
+static int feq_pin_turn(const msl_equalizer_float_t *m) {
+  int c = (m->taps - 1) / 2;
+  const double *xx = m->tap[0][c], *xy = m->tap[1][c], *yx = m->tap[2][c], *yy = m->tap[3][c];
+  double det_r = xx[0] * yy[0] - xx[1] * yy[1] - (xy[0] * yx[0] - xy[1] * yx[1]);
+  double det_i = xx[0] * yy[1] + xx[1] * yy[0] - (xy[0] * yx[1] + xy[1] * yx[0]);
+  return ((det_r >= 0) == (det_i >= 0)) ? 1 : -1;
+}
+
 static void feq_radius_error(int mode, int fmt, const double *z, double *e) {
   double r2 = z[0] * z[0] + z[1] * z[1], radius = feq_cma[fmt], d;
   if (mode == MSL_EQ_MODE_RDE) {
@@ -199,13 +208,21 @@ void msl_equalizer_float_step(msl_equalizer_float_t *m, const msl_equalizer_fin_
       feq_radius_error(mode, m->fmt, &slot->x[2 * k], &u->ex[2 * k]);
       feq_radius_error(mode, m->fmt, &slot->y[2 * k], &u->ey[2 * k]);
     }
+  } else if (mode == MSL_EQ_MODE_DD) {
+    double turn = feq_pin_turn(m) / 32.0;
+    for (k = 0; k < MSL_G; k++) {
+      u->ex[2 * k] = -turn * slot->x[2 * k + 1];
+      u->ex[2 * k + 1] = turn * slot->x[2 * k];
+      u->ey[2 * k] = -turn * slot->y[2 * k + 1];
+      u->ey[2 * k + 1] = turn * slot->y[2 * k];
+    }
   }
 
   u = &m->update[feq_ring(c - FEQ_LATENCY - m->err_latency)];
   if (u->live && u->mode == MSL_EQ_MODE_DD) {
     for (k = 0; k < 2 * MSL_G; k++) {
-      u->ex[k] = in->cpr_err_valid ? in->cpr_err_x[k] : 0.0;
-      u->ey[k] = in->cpr_err_valid ? in->cpr_err_y[k] : 0.0;
+      u->ex[k] = in->cpr_err_valid ? in->cpr_err_x[k] + u->ex[k] : 0.0;
+      u->ey[k] = in->cpr_err_valid ? in->cpr_err_y[k] + u->ey[k] : 0.0;
     }
   }
 

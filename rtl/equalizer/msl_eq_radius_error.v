@@ -1,9 +1,11 @@
-// Radius error for CMA and RDE
+// Radius error for CMA and RDE, pin error for DD
 
 module msl_eq_radius_error (
     clk,
     fmt,
     rde,
+    pin,
+    turn,
     sym,
     err
 );
@@ -18,6 +20,8 @@ module msl_eq_radius_error (
   localparam integer W_P = W_SYM + W_D;
   localparam integer D_SHIFT = 4;
   localparam integer E_SHIFT = 11;
+  localparam integer PIN_SHIFT = 5;
+  localparam integer W_PIN = W_SYM - PIN_SHIFT;
 
   // CMA radius per format
   localparam [W_R2-1:0] CMA_QPSK = 20'd32768;
@@ -62,6 +66,8 @@ module msl_eq_radius_error (
   input wire clk;
   input wire [1:0] fmt;
   input wire rde;
+  input wire pin;
+  input wire turn;
   input wire [2*W_SYM-1:0] sym;
   output reg [2*W_ERR-1:0] err;
 
@@ -90,6 +96,17 @@ module msl_eq_radius_error (
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [W_P-E_SHIFT-1:0] e_re;
   wire signed [W_P-E_SHIFT-1:0] e_im;
+  reg [4:3] pin_s;
+  reg [4:3] turn_s;
+  reg [2*W_PIN-1:0] quarter_s5;
+  reg pin_s5;
+  reg turn_s5;
+  wire signed [W_PIN-1:0] quarter_re;
+  wire signed [W_PIN-1:0] quarter_im;
+  wire signed [W_ERR-1:0] pin_re;
+  wire signed [W_ERR-1:0] pin_im;
+  reg [W_ERR-1:0] rad_re;
+  reg [W_ERR-1:0] rad_im;
 
   assign sym_re = $signed(sym[W_SYM-1:0]);
   assign sym_im = $signed(sym[2*W_SYM-1:W_SYM]);
@@ -147,6 +164,8 @@ module msl_eq_radius_error (
     radius_s3 <= radius;
     r2_s3     <= r2_s2;
     sym_s3    <= sym_s2;
+    pin_s[3]  <= pin;
+    turn_s[3] <= turn;
   end
 
   // Subtract the radius, scale and saturate
@@ -158,6 +177,8 @@ module msl_eq_radius_error (
       d_s4 <= $signed({1'b0, {(W_D - 1) {1'b1}}});
     else d_s4 <= $signed(diff_scaled[W_D-1:0]);
     sym_s4 <= sym_s3;
+    pin_s[4] <= pin_s[3];
+    turn_s[4] <= turn_s[3];
   end
 
   // Multiply the symbol by the radius error
@@ -165,25 +186,42 @@ module msl_eq_radius_error (
   assign sym_im_s4 = $signed(sym_s4[2*W_SYM-1:W_SYM]);
 
   always @(posedge clk) begin
-    p_re_s5 <= sym_re_s4 * d_s4;
-    p_im_s5 <= sym_im_s4 * d_s4;
+    p_re_s5    <= sym_re_s4 * d_s4;
+    p_im_s5    <= sym_im_s4 * d_s4;
+    quarter_s5 <= {sym_s4[2*W_SYM-1:W_SYM+PIN_SHIFT], sym_s4[W_SYM-1:PIN_SHIFT]};
+    pin_s5     <= pin_s[4];
+    turn_s5    <= turn_s[4];
   end
+
+  // Turn the scaled symbol by a quarter for the pin
+  assign quarter_re = $signed(quarter_s5[W_PIN-1:0]);
+  assign quarter_im = $signed(quarter_s5[2*W_PIN-1:W_PIN]);
+  assign pin_re = turn_s5 ? -{{(W_ERR - W_PIN) {quarter_im[W_PIN-1]}}, quarter_im} :
+      {{(W_ERR - W_PIN) {quarter_im[W_PIN-1]}}, quarter_im};
+  assign pin_im = turn_s5 ? {{(W_ERR - W_PIN) {quarter_re[W_PIN-1]}}, quarter_re} :
+      -{{(W_ERR - W_PIN) {quarter_re[W_PIN-1]}}, quarter_re};
 
   // Scale and saturate the error
   assign e_re = $signed(p_re_s5[W_P-1:E_SHIFT]);
   assign e_im = $signed(p_im_s5[W_P-1:E_SHIFT]);
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (e_re[W_P-E_SHIFT-1:W_ERR-1] != {(W_P - E_SHIFT - W_ERR + 1) {e_re[W_P-E_SHIFT-1]}}) begin
-      err[W_ERR-1:0] <= {e_re[W_P-E_SHIFT-1], {(W_ERR - 1) {~e_re[W_P-E_SHIFT-1]}}};
+      rad_re = {e_re[W_P-E_SHIFT-1], {(W_ERR - 1) {~e_re[W_P-E_SHIFT-1]}}};
     end else begin
-      err[W_ERR-1:0] <= e_re[W_ERR-1:0];
+      rad_re = e_re[W_ERR-1:0];
     end
     if (e_im[W_P-E_SHIFT-1:W_ERR-1] != {(W_P - E_SHIFT - W_ERR + 1) {e_im[W_P-E_SHIFT-1]}}) begin
-      err[2*W_ERR-1:W_ERR] <= {e_im[W_P-E_SHIFT-1], {(W_ERR - 1) {~e_im[W_P-E_SHIFT-1]}}};
+      rad_im = {e_im[W_P-E_SHIFT-1], {(W_ERR - 1) {~e_im[W_P-E_SHIFT-1]}}};
     end else begin
-      err[2*W_ERR-1:W_ERR] <= e_im[W_ERR-1:0];
+      rad_im = e_im[W_ERR-1:0];
     end
+  end
+
+  // Pick the pin error in DD mode
+  always @(posedge clk) begin
+    if (pin_s5) err <= {pin_im, pin_re};
+    else err <= {rad_im, rad_re};
   end
 
 endmodule

@@ -25,6 +25,8 @@ module msl_equalizer (
   `include "msl_defs.vh"
 
   localparam integer T = EQ_TAPS;
+  localparam integer C = (EQ_TAPS - 1) / 2;
+  localparam integer W_PROD = 2 * W_TAP;
   localparam integer W_CSMP = 2 * W_SMP;
   localparam integer W_CERR = 2 * W_ERR;
   localparam integer PREV = T - 2;
@@ -105,6 +107,15 @@ module msl_equalizer (
   wire [2*W_ERR_BUS-1:0] eq_rad_rd_data;
   wire [1:0] eq_rad_fmt;
   wire eq_rad_rde;
+  wire eq_rad_pin;
+  wire signed [W_TAP-1:0] eq_ctr[0:7];
+  reg signed [W_PROD-1:0] eq_det_prod_t1[0:7];
+  reg signed [W_PROD:0] eq_det_part_t2[0:3];
+  wire signed [W_PROD+1:0] eq_det_re;
+  wire signed [W_PROD+1:0] eq_det_im;
+  reg [RAD_STAGE:2] eq_turn_pipe;
+  wire [2*W_ERR_BUS-1:0] eq_cpr_err;
+  wire [2*W_ERR_BUS-1:0] eq_dd_err;
   wire [W_CTL-1:0] eq_ctl_err;
   reg [2*W_ERR_BUS-1:0] eq_err_u1;
   reg [UPD_STAGES:1] eq_upd_valid;
@@ -213,26 +224,72 @@ module msl_equalizer (
     end
   endgenerate
 
-  // Radius error of the gradient group
+  // Pick the centre taps, real and imaginary parts of xx, xy, yx, yy
+  genvar part;
+
+  generate
+    for (part = 0; part < 8; part = part + 1) begin : g_ctr
+      assign eq_ctr[part] = $signed(eq_taps[(2*((part/2)*T+C)+(part%2))*W_TAP+:W_TAP]);
+    end
+  endgenerate
+
+  // Multiply for the determinant xx yy - xy yx of the centre taps
+  always @(posedge clk) begin
+    eq_det_prod_t1[0] <= eq_ctr[0] * eq_ctr[6];
+    eq_det_prod_t1[1] <= eq_ctr[1] * eq_ctr[7];
+    eq_det_prod_t1[2] <= eq_ctr[2] * eq_ctr[4];
+    eq_det_prod_t1[3] <= eq_ctr[3] * eq_ctr[5];
+    eq_det_prod_t1[4] <= eq_ctr[0] * eq_ctr[7];
+    eq_det_prod_t1[5] <= eq_ctr[1] * eq_ctr[6];
+    eq_det_prod_t1[6] <= eq_ctr[2] * eq_ctr[5];
+    eq_det_prod_t1[7] <= eq_ctr[3] * eq_ctr[4];
+  end
+
+  // Add the product pairs
+  always @(posedge clk) begin
+    eq_det_part_t2[0] <= eq_det_prod_t1[0] - eq_det_prod_t1[1];
+    eq_det_part_t2[1] <= eq_det_prod_t1[2] - eq_det_prod_t1[3];
+    eq_det_part_t2[2] <= eq_det_prod_t1[4] + eq_det_prod_t1[5];
+    eq_det_part_t2[3] <= eq_det_prod_t1[6] + eq_det_prod_t1[7];
+  end
+
+  assign eq_det_re = eq_det_part_t2[0] - eq_det_part_t2[1];
+  assign eq_det_im = eq_det_part_t2[2] - eq_det_part_t2[3];
+
+  // Carry the pin turn of the block to the radius error stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_turn_pipe <= {(RAD_STAGE - 1) {1'b0}};
+    end else begin
+      eq_turn_pipe <= {eq_turn_pipe[RAD_STAGE-1:2], eq_det_re[W_PROD+1] == eq_det_im[W_PROD+1]};
+    end
+  end
+
+  // Radius error of the gradient group, or the pin error in DD mode
   assign eq_rad_fmt = eq_ctl_pipe[RAD_STAGE][CTL_FMT_LSB+:2];
   assign eq_rad_rde = eq_ctl_pipe[RAD_STAGE][CTL_MODE_LSB+:2] == EQ_MODE_RDE;
+  assign eq_rad_pin = eq_ctl_pipe[RAD_STAGE][CTL_MODE_LSB+:2] == EQ_MODE_DD;
 
   generate
     for (lane = 0; lane < G; lane = lane + 1) begin : g_rad
       msl_eq_radius_error u_rad_x (
-          .clk(clk),
-          .fmt(eq_rad_fmt),
-          .rde(eq_rad_rde),
-          .sym(eq_x[lane*2*W_SYM+:2*W_SYM]),
-          .err(eq_rad_err_x[lane*W_CERR+:W_CERR])
+          .clk (clk),
+          .fmt (eq_rad_fmt),
+          .rde (eq_rad_rde),
+          .pin (eq_rad_pin),
+          .turn(eq_turn_pipe[RAD_STAGE]),
+          .sym (eq_x[lane*2*W_SYM+:2*W_SYM]),
+          .err (eq_rad_err_x[lane*W_CERR+:W_CERR])
       );
 
       msl_eq_radius_error u_rad_y (
-          .clk(clk),
-          .fmt(eq_rad_fmt),
-          .rde(eq_rad_rde),
-          .sym(eq_y[lane*2*W_SYM+:2*W_SYM]),
-          .err(eq_rad_err_y[lane*W_CERR+:W_CERR])
+          .clk (clk),
+          .fmt (eq_rad_fmt),
+          .rde (eq_rad_rde),
+          .pin (eq_rad_pin),
+          .turn(eq_turn_pipe[RAD_STAGE]),
+          .sym (eq_y[lane*2*W_SYM+:2*W_SYM]),
+          .err (eq_rad_err_y[lane*W_CERR+:W_CERR])
       );
     end
   endgenerate
@@ -275,13 +332,30 @@ module msl_equalizer (
       .rd_data(eq_rad_rd_data)
   );
 
+  // Add the pin error to the DD error and saturate
+  assign eq_cpr_err = {cpr_err_y, cpr_err_x};
+
+  generate
+    for (part = 0; part < 4 * G; part = part + 1) begin : g_dd_err
+      wire signed [W_ERR-1:0] cpr_part;
+      wire signed [W_ERR-1:0] pin_part;
+      wire signed [  W_ERR:0] sum;
+
+      assign cpr_part = eq_cpr_err[part*W_ERR+:W_ERR];
+      assign pin_part = eq_rad_rd_data[part*W_ERR+:W_ERR];
+      assign sum = cpr_part + pin_part;
+      assign eq_dd_err[part*W_ERR+:W_ERR] = (sum[W_ERR] != sum[W_ERR-1]) ?
+          {sum[W_ERR], {(W_ERR - 1) {~sum[W_ERR]}}} : sum[W_ERR-1:0];
+    end
+  endgenerate
+
   // Select the error for the update
   assign eq_ctl_err = eq_ctl_pipe[ERR_AT-1];
 
   always @(posedge clk) begin
     if (!eq_ctl_err[CTL_UPD]) eq_err_u1 <= {(2 * W_ERR_BUS) {1'b0}};
     else if (eq_ctl_err[CTL_MODE_LSB+:2] != EQ_MODE_DD) eq_err_u1 <= eq_rad_rd_data;
-    else if (cpr_err_valid) eq_err_u1 <= {cpr_err_y, cpr_err_x};
+    else if (cpr_err_valid) eq_err_u1 <= eq_dd_err;
     else eq_err_u1 <= {(2 * W_ERR_BUS) {1'b0}};
   end
 

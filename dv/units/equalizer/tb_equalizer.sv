@@ -19,6 +19,10 @@ module tb_equalizer;
   localparam int SC_DD = 3;
   localparam int SC_RANDOM = 4;
   localparam int SC_RINGS = 5;
+  localparam int SC_PIN = 6;
+  localparam int ERR_DELAY = L_FRQ + L_CPR_ERR;
+  localparam real PIN_BIAS = 0.02617993877991494;
+  localparam real QUARTER = 1.5707963267948966;
   localparam int MAX_EDGE = 64;
 
   bit clk = 0;
@@ -116,6 +120,14 @@ module tb_equalizer;
   int spike_checks;
   int snap_checks;
 
+  // Gradient-group outputs waiting for their decision error, and the output phase track
+  int out_hist_x[$];
+  int out_hist_y[$];
+  real phase_track;
+  real phase_last;
+  real phase_sum[2];
+  int phase_seen;
+
   function automatic int sext(logic [31:0] value, int bits);
     return int'(value << (32 - bits)) >>> (32 - bits);
   endfunction
@@ -197,6 +209,76 @@ module tb_equalizer;
       err_x[k] = clip(noise(span), W_ERR);
       err_y[k] = clip(noise(span), W_ERR);
     end
+  endtask
+
+  // Quarter-turn phase of a block of QPSK outputs, from their fourth power
+  function automatic real qpsk_phase(int base);
+    real sum_re = 0.0;
+    real sum_im = 0.0;
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int k = 0; k < G; k++) begin
+        real zr, zi, ar, ai;
+        zr = real'(pol ? out_hist_y[base+2*k] : out_hist_x[base+2*k]);
+        zi = real'(pol ? out_hist_y[base+2*k+1] : out_hist_x[base+2*k+1]);
+        ar = zr * zr - zi * zi;
+        ai = 2.0 * zr * zi;
+        sum_re += ar * ar - ai * ai;
+        sum_im += 2.0 * ar * ai;
+      end
+    end
+    return ($atan2(-sum_im, -sum_re)) / 4.0;
+  endfunction
+
+  // Decision errors as a phase recovery with a fixed bias would form them
+  task automatic biased_errors();
+    real phase;
+    phase = qpsk_phase(0) + PIN_BIAS;
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int k = 0; k < G; k++) begin
+        real zr, zi, ur, ui, er, ei;
+        zr = real'(pol ? out_hist_y[2*k] : out_hist_x[2*k]);
+        zi = real'(pol ? out_hist_y[2*k+1] : out_hist_x[2*k+1]);
+        ur = zr * $cos(phase) + zi * $sin(phase);
+        ui = zi * $cos(phase) - zr * $sin(phase);
+        ur = ur - ((ur < 0.0) ? -128.0 : 128.0);
+        ui = ui - ((ui < 0.0) ? -128.0 : 128.0);
+        er = ur * $cos(phase) - ui * $sin(phase);
+        ei = ur * $sin(phase) + ui * $cos(phase);
+        if (pol == 0) begin
+          err_x[2*k] = clip(int'(er), W_ERR);
+          err_x[2*k+1] = clip(int'(ei), W_ERR);
+        end else begin
+          err_y[2*k] = clip(int'(er), W_ERR);
+          err_y[2*k+1] = clip(int'(ei), W_ERR);
+        end
+      end
+    end
+  endtask
+
+  // Keep the gradient group of this cycle's outputs
+  task automatic record_outputs();
+    for (int k = 0; k < 2 * G; k++) begin
+      out_hist_x.push_back(sext(32'(eq_x[k*W_SYM+:W_SYM]), W_SYM));
+      out_hist_y.push_back(sext(32'(eq_y[k*W_SYM+:W_SYM]), W_SYM));
+    end
+    if (out_hist_x.size() > 2 * G * ERR_DELAY) begin
+      for (int k = 0; k < 2 * G; k++) begin
+        void'(out_hist_x.pop_front());
+        void'(out_hist_y.pop_front());
+      end
+    end
+  endtask
+
+  // Follow the output phase across quarter-turn wraps
+  task automatic track_phase();
+    real now;
+    real step;
+    now  = qpsk_phase(2 * G * (ERR_DELAY - 1));
+    step = now - phase_last;
+    step = step - QUARTER * $floor(step / QUARTER + 0.5);
+    phase_track += step;
+    phase_last = now;
+    phase_seen++;
   endtask
 
   task automatic set_cfg_field(int lsb, int width, int value);
@@ -443,6 +525,20 @@ module tb_equalizer;
         cpr_err_valid = ($urandom_range(0, 7) != 0);
         if (cycle % 97 == 0) reg_eq_snap = 1;
       end
+      SC_PIN: begin
+        // Decision errors with a constant phase bias, which the pin must hold off the taps
+        draw_mixed_block();
+        seq_eq_mode = (cycle < 5) ? EQ_MODE_HOLD : EQ_MODE_DD;
+        if (cycle == 2) seq_eq_init = 1;
+        if (cycle == 3) begin
+          set_cfg_field(CFG_EQ_MU_DD_LSB, 4, 8);
+          commit = 1;
+        end
+        if (out_hist_x.size() == 2 * G * ERR_DELAY) begin
+          biased_errors();
+          cpr_err_valid = 1;
+        end
+      end
       SC_RINGS: begin
         // Feed symbols next to the RDE thresholds, restarting the taps often
         if (cycle == 3 || cycle == 700 || cycle == 1400) begin
@@ -500,12 +596,18 @@ module tb_equalizer;
       "dd": scenario = SC_DD;
       "random": scenario = SC_RANDOM;
       "rings": scenario = SC_RINGS;
+      "pin": scenario = SC_PIN;
       default: $fatal(1, "unknown scenario %s", name);
     endcase
     cycles = (scenario == SC_CMA || scenario == SC_RANDOM) ? 6000 :
-        ((scenario == SC_RINGS) ? 2100 : 1500);
+        ((scenario == SC_RINGS) ? 2100 : ((scenario == SC_PIN) ? 3000 : 1500));
     ring_fmt = 0;
     resets = 0;
+    phase_track = 0.0;
+    phase_last = 0.0;
+    phase_sum[0] = 0.0;
+    phase_sum[1] = 0.0;
+    phase_seen = 0;
     if (scenario == SC_RINGS) find_edges();
     void'($urandom(seed));
     mix_angle = (scenario == SC_CMA || scenario == SC_SNAP) ? 0.6 : 0.3;
@@ -590,6 +692,15 @@ module tb_equalizer;
         accumulate_xcorr();
       end
 
+      // Output phase under biased decisions
+      if (scenario == SC_PIN) begin
+        record_outputs();
+        if (cycle > 2 * ERR_DELAY) track_phase();
+        if (cycle >= cycles / 2) phase_sum[(4*cycle)/cycles-2] += phase_track;
+        if (cycle % 500 == 0) $display("cycle %0d: output phase %f degrees", cycle,
+                                       phase_track * 57.29577951308232);
+      end
+
       if (cycle % 1000 == 0) $display("cycle %0d: %0d checks, %0d errors", cycle, checks, errors);
     end
 
@@ -615,6 +726,14 @@ module tb_equalizer;
         $display("output cross-correlation at lag %0d: %f", lag - 3, coeff);
         if (!(coeff < 0.2)) report("both outputs carry the same polarization");
       end
+    end
+
+    if (scenario == SC_PIN) begin
+      real turn;
+      turn = (phase_sum[1] - phase_sum[0]) / (cycles / 4) * 57.29577951308232;
+      $display("mean output phase of the last quarter %f degrees from the third quarter", turn);
+      if (phase_seen < cycles / 2) report("output phase not followed");
+      if (!(turn < 3.0 && turn > -3.0)) report("common tap phase still turns under biased decisions");
     end
 
     $display("%0d cycles compared with the model, %0d errors", checks, errors);
