@@ -188,25 +188,30 @@ The residual offset after the hand-over must stay within 256 units
 (1.53e-5 turn per symbol, 0.94 MHz large and 0.47 MHz small). A phase ramp of
 2.36e-5 turn per symbol across the widest window (A = 256) costs 64QAM
 0.1 dB at a BER of 1e-3, so the bound leaves room for the noise of the word.
+
 The pilot pairs span 32 symbols, so the tracking estimator is unambiguous for
 residuals within 65,536 units (1/256 turn per symbol). With KP = 1 each of
 the 8 pull-in updates halves the residual, so any hand-over inside that range
 is brought within 256 units, apart from noise, after 8 updates of 2^KC
 blocks. That is 512 blocks, which is 8 superframes in the large build and 4
-in the small build. The hold gain then averages the pilot noise. The large
-build has 6 pairs per block and the small build 2, so the word of the small
-build wanders about 1.7 times as far for the same gains.
+in the small build. The pull-in depends only on the residual left by the
+coarse estimate, so the same figures hold at -2.5, 0 and +2.5 GHz. The hold
+gain then averages the pilot noise. The large build has 6 pairs per block
+and the small build 2, so the word of the small build wanders about 1.7 times
+as far for the same gains.
 
 A carrier drift of D Hz/s moves the offset by D / 480e6 Hz per block. The
 loop lags behind it by the drift of one update times 2^KI, which is
-D 2^(KC+KI) / 480e6 Hz. With the recommended gains the loop follows drifts up
-to 4.4e11 Hz/s (small) and 8.8e11 Hz/s (large) within the 256-unit bound. At
-1e12 Hz/s it lags by 1.07 MHz (291 units large, 582 small) and keeps lock.
-The estimator loses the offset only when the lag approaches half its range,
-which takes a drift near 5e13 Hz/s (small) or 1e14 Hz/s (large). The phase
-recovery then fails, the frame unit misses sync words and the sequencer
-relocks through the coarse estimator. The word is clamped and is never driven
-by a turn of the taps, so it cannot run away.
+D 2^(KC+KI) / 480e6 Hz. A larger hold gain follows faster drift but lets more
+pilot noise through. KI = 3 keeps the wander of the large build inside the
+bound at an Es/N0 of 22.5 dB (64QAM at BER 1e-3), and with it the loop
+follows drifts up to 4.4e11 Hz/s (small) and 8.8e11 Hz/s (large) within the
+256-unit bound. At 1e12 Hz/s it lags by 1.07 MHz (291 units large, 582
+small) and keeps lock. The estimator loses the offset only when the lag
+approaches half its range, which takes a drift near 5e13 Hz/s (small) or
+1e14 Hz/s (large). The phase recovery then fails, the frame unit misses sync
+words and the sequencer relocks through the coarse estimator. The word is
+clamped and is never driven by a turn of the taps, so it cannot run away.
 
 CORDIC
 ------
