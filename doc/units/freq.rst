@@ -241,6 +241,5 @@ Reset
 
 ``rst_n`` clears θ, F, Fa, Fi, the accumulator, the block count, the count
 of TRACK results, the registered mode (HOLD), the gains and every tag flop in
-the pipeline. Data
-flops are not reset. An output block before the pipeline has filled carries
-the reset tag, which has TAG_VALID clear.
+the pipeline. Data flops are not reset. An output block before the pipeline
+has filled carries the reset tag, which has TAG_VALID clear.

@@ -105,8 +105,6 @@ module msl_eq_radius_error (
   wire signed [W_PIN-1:0] quarter_im;
   wire signed [W_ERR-1:0] pin_re;
   wire signed [W_ERR-1:0] pin_im;
-  reg [W_ERR-1:0] rad_re;
-  reg [W_ERR-1:0] rad_im;
 
   assign sym_re = $signed(sym[W_SYM-1:0]);
   assign sym_im = $signed(sym[2*W_SYM-1:W_SYM]);
@@ -205,23 +203,19 @@ module msl_eq_radius_error (
   assign e_re = $signed(p_re_s5[W_P-1:E_SHIFT]);
   assign e_im = $signed(p_im_s5[W_P-1:E_SHIFT]);
 
-  always @(*) begin
+  // Saturate the radius error, or take the pin error in DD mode
+  always @(posedge clk) begin
     if (e_re[W_P-E_SHIFT-1:W_ERR-1] != {(W_P - E_SHIFT - W_ERR + 1) {e_re[W_P-E_SHIFT-1]}}) begin
-      rad_re = {e_re[W_P-E_SHIFT-1], {(W_ERR - 1) {~e_re[W_P-E_SHIFT-1]}}};
+      err[W_ERR-1:0] <= {e_re[W_P-E_SHIFT-1], {(W_ERR - 1) {~e_re[W_P-E_SHIFT-1]}}};
     end else begin
-      rad_re = e_re[W_ERR-1:0];
+      err[W_ERR-1:0] <= e_re[W_ERR-1:0];
     end
     if (e_im[W_P-E_SHIFT-1:W_ERR-1] != {(W_P - E_SHIFT - W_ERR + 1) {e_im[W_P-E_SHIFT-1]}}) begin
-      rad_im = {e_im[W_P-E_SHIFT-1], {(W_ERR - 1) {~e_im[W_P-E_SHIFT-1]}}};
+      err[2*W_ERR-1:W_ERR] <= {e_im[W_P-E_SHIFT-1], {(W_ERR - 1) {~e_im[W_P-E_SHIFT-1]}}};
     end else begin
-      rad_im = e_im[W_ERR-1:0];
+      err[2*W_ERR-1:W_ERR] <= e_im[W_ERR-1:0];
     end
-  end
-
-  // Pick the pin error in DD mode
-  always @(posedge clk) begin
     if (pin_s5) err <= {pin_im, pin_re};
-    else err <= {rad_im, rad_re};
   end
 
 endmodule
