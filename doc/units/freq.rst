@@ -194,7 +194,12 @@ residuals within 65,536 units (1/256 turn per symbol). With KP = 1 each of
 the 8 pull-in updates halves the residual, so any hand-over inside that range
 is brought within 256 units, apart from noise, after 8 updates of 2^KC
 blocks. That is 512 blocks, which is 8 superframes in the large build and 4
-in the small build. The pull-in depends only on the residual left by the
+in the small build. The first block derotated with a new word reaches the
+accumulator 34 cycles after the last block of the window that produced it (16
+for the CORDIC, 3 to apply F and 15 to the block sum), so about half of the
+next window still carries the old residual. A hand-over at the edge of the
+range is then left within about 220 units after the 8 pull-in updates, still
+inside the bound. The pull-in depends only on the residual left by the
 coarse estimate, so the same figures hold at -2.5, 0 and +2.5 GHz. The hold
 gain then averages the pilot noise. The large build has 6 pairs per block
 and the small build 2, so the word of the small build wanders about 1.7 times
