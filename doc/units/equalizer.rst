@@ -236,7 +236,8 @@ to G-1 of both outputs):
 
 .. code-block:: none
 
-   d     = hxx[C] * hyy[C] - hxy[C] * hyx[C]        16-bit taps, exact
+   d     = hxx[C] * hyy[C] - hxy[C] * hyx[C]        16-bit taps, each real product
+                                                    shifted right by 2 (floor)
    s     = +1 if (re(d) >= 0) == (im(d) >= 0), else -1
    p_re  = -s * floor(im(z) / 32)
    p_im  =  s * floor(re(z) / 32)

@@ -127,15 +127,16 @@ static void eq_reset(msl_equalizer_model_t *m) {
   eq_cancel_updates(m);
 }
 
-/* Turn of the pin, +1 while the square of the centre determinant has a non-negative angle */
+/* Turn of the pin, +1 while the square of the centre determinant has a non-negative angle. Each
+   product drops two bits so that every add of the hardware stays within 32 bits. */
 static int eq_pin_turn(const msl_equalizer_model_t *m) {
   int c = (m->taps - 1) / 2;
   int64_t xx_r = eq_tap(m, 0, c, 0), xx_i = eq_tap(m, 0, c, 1);
   int64_t xy_r = eq_tap(m, 1, c, 0), xy_i = eq_tap(m, 1, c, 1);
   int64_t yx_r = eq_tap(m, 2, c, 0), yx_i = eq_tap(m, 2, c, 1);
   int64_t yy_r = eq_tap(m, 3, c, 0), yy_i = eq_tap(m, 3, c, 1);
-  int64_t det_r = xx_r * yy_r - xx_i * yy_i - (xy_r * yx_r - xy_i * yx_i);
-  int64_t det_i = xx_r * yy_i + xx_i * yy_r - (xy_r * yx_i + xy_i * yx_r);
+  int64_t det_r = ((xx_r * yy_r) >> 2) - ((xx_i * yy_i) >> 2) - (((xy_r * yx_r) >> 2) - ((xy_i * yx_i) >> 2));
+  int64_t det_i = ((xx_r * yy_i) >> 2) + ((xx_i * yy_r) >> 2) - (((xy_r * yx_i) >> 2) + ((xy_i * yx_r) >> 2));
   return ((det_r >= 0) == (det_i >= 0)) ? 1 : -1;
 }
 
