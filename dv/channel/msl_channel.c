@@ -252,6 +252,7 @@ void msl_channel_defaults(msl_channel_cfg_t *cfg, int p) {
   cfg->wavelength_nm = 1550.0;
   cfg->rolloff = 0.1;
   cfg->esn0_db = 30.0;
+  cfg->esn0_step_block = -1;
   cfg->synth_ppm_per_lsb = 1e6 / 17179869184.0;
   cfg->synth_delay = 32;
   cfg->adc_gain = 64.0;
@@ -394,6 +395,8 @@ int msl_channel_set(msl_channel_t *ch, const char *name, double value) {
   else if (!strcmp(name, "linewidth_hz")) c->linewidth_hz = value;
   else if (!strcmp(name, "awgn_on")) c->awgn_on = (int)value;
   else if (!strcmp(name, "esn0_db")) c->esn0_db = value;
+  else if (!strcmp(name, "esn0_step_block")) c->esn0_step_block = (long long)value;
+  else if (!strcmp(name, "esn0_step_db")) c->esn0_step_db = value;
   else if (!strcmp(name, "clock_ppm")) c->clock_ppm = value;
   else if (!strcmp(name, "synth_ppm_per_lsb")) c->synth_ppm_per_lsb = value;
   else if (!strcmp(name, "synth_delay")) c->synth_delay = (int)value;
@@ -622,6 +625,11 @@ void msl_channel_step(msl_channel_t *ch, int freq_corr, msl_channel_out_t *out) 
   while ((double)ch->filtered_end < ch->position + g->s * 1.01 + max_skew + INTERP_HALF + 2)
     produce_chunk(ch);
 
+  /* Move to the second noise level from the named ADC block on */
+  if (ch->cfg.esn0_step_block >= 0 && ch->adc_index >= ch->cfg.esn0_step_block) {
+    ch->cfg.esn0_db = ch->cfg.esn0_step_db;
+    ch->cfg.esn0_step_block = -1;
+  }
   if (ch->cfg.awgn_on) sigma = sqrt(0.5 / pow(10.0, ch->cfg.esn0_db / 10.0));
 
   /* Raise the gain for a saturation burst */

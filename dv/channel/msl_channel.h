@@ -44,6 +44,8 @@ typedef struct {
   double linewidth_hz;
   int awgn_on;
   double esn0_db;
+  long long esn0_step_block;
+  double esn0_step_db;
   double clock_ppm;
   double synth_ppm_per_lsb;
   int synth_delay;

@@ -5,6 +5,7 @@
 // Create a channel for build p with every impairment off, then change settings by name:
 // format, next_format, start_symbol, frame_on, cd_ps_nm, pol_theta, pol_phase,
 // skew_xi, skew_xq, skew_yi, skew_yq, cfo_hz, linewidth_hz, awgn_on, esn0_db,
+// esn0_step_block, esn0_step_db (Es/N0 changed to esn0_step_db from that ADC block on),
 // clock_ppm, synth_ppm_per_lsb, synth_delay, synth_tau, adc_gain, cfo_rate_hz_per_s,
 // signal_on, burst_block, burst_blocks, burst_gain (ADC blocks with the gain raised),
 // pilot_error_every, pilot_error_pols (every n-th pilot sent with its in-phase sign inverted),
