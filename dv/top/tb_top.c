@@ -12,6 +12,7 @@
 #include "msl_channel.h"
 
 #define TB_SF_RING 8
+#define TB_SKIPS 8
 
 /* One accepted beat kept until its superframe is paired */
 typedef struct {
@@ -65,6 +66,18 @@ typedef struct {
   long long latency_count;
   long long held_count;
   long long held_min;
+
+  /* Sent superframe of the last scored beat and beats with a filled unused slot */
+  long long last_tx_sf;
+  long long slot_errors;
+
+  /* Sent symbols left out of the count, as superframe, polarization mask and positions */
+  long long skip_sf[TB_SKIPS];
+  int skip_pols[TB_SKIPS];
+  int skip_first[TB_SKIPS];
+  int skip_last[TB_SKIPS];
+  int skip_count;
+  long long skipped;
 } tb_ber_t;
 
 #ifdef __cplusplus
@@ -166,6 +179,7 @@ static tb_ber_t *ber_alloc(int p, tb_tx_t *tx) {
   ber->latency_min = -1;
   ber->first_min = -1;
   ber->held_min = -1;
+  ber->last_tx_sf = -1;
   return ber;
 }
 
@@ -236,8 +250,17 @@ static int tx_held(const tb_ber_t *ber, long long tx_sf) {
 
 /* Errors of one received block against a transmitted superframe. A symbol marked as payload
    that was not sent as payload, or the reverse, costs every bit of the format. */
+static int skipped_symbol(const tb_ber_t *ber, long long tx_sf, int pos, int pol) {
+  int k;
+  for (k = 0; k < ber->skip_count; k++)
+    if (ber->skip_sf[k] == tx_sf && ((ber->skip_pols[k] >> pol) & 1) && pos >= ber->skip_first[k] &&
+        pos <= ber->skip_last[k])
+      return 1;
+  return 0;
+}
+
 static long long block_errors(const tb_ber_t *ber, long long tx_sf, const uint32_t *tdata,
-                              const uint32_t *tuser, long long *symbols) {
+                              const uint32_t *tuser, long long *symbols, long long *skipped) {
   static const int bits_of[4] = {2, 4, 5, 6};
   int bits = bits_of[beat_field(ber, tuser, 0, 2)];
   int bidx = beat_field(ber, tuser, 2, MSL_W_BIDX);
@@ -245,6 +268,7 @@ static long long block_errors(const tb_ber_t *ber, long long tx_sf, const uint32
   long long errors = 0;
   int m;
   *symbols = 0;
+  *skipped = 0;
   for (m = 0; m < 2 * ber->p; m++) {
     int lane = m / 2, pol = m % 2;
     int pos = bidx * ber->p + lane;
@@ -256,6 +280,10 @@ static long long block_errors(const tb_ber_t *ber, long long tx_sf, const uint32
       continue;
     }
     if (!marked) continue;
+    if (skipped_symbol(ber, tx_sf, pos, pol)) {
+      (*skipped)++;
+      continue;
+    }
     (*symbols)++;
     for (i = 0; i < bits; i++) {
       int hard = (beat_llr(tdata, m, ber->llr_slots, i) >> 3) & 1;
@@ -265,21 +293,35 @@ static long long block_errors(const tb_ber_t *ber, long long tx_sf, const uint32
   return errors;
 }
 
+/* Whether any symbol of a beat fills a slot beyond the bits of the beat's format */
+static int unused_slot_filled(const tb_ber_t *ber, const uint32_t *tdata, const uint32_t *tuser) {
+  static const int bits_of[4] = {2, 4, 5, 6};
+  int bits = bits_of[beat_field(ber, tuser, 0, 2)];
+  int m, i;
+  for (m = 0; m < 2 * ber->p; m++)
+    for (i = bits; i < ber->llr_slots; i++)
+      if (beat_llr(tdata, m, ber->llr_slots, i) != 0) return 1;
+  return 0;
+}
+
 /* Score one beat of a paired superframe and take its latency */
 static void check_beat(tb_ber_t *ber, const tb_beat_t *beat) {
   static const int bits_of[4] = {2, 4, 5, 6};
   long long tx_sf = beat->rx_sf + ber->sf_offset;
   int bidx = beat_field(ber, beat->tuser, 2, MSL_W_BIDX);
   int slot = (int)(tx_sf % TB_SF_RING);
-  long long symbols, first, last, latency;
+  long long symbols, skipped, first, last, latency;
   int last_pos;
 
   ber->beats_scored++;
+  ber->slot_errors += unused_slot_filled(ber, beat->tdata, beat->tuser);
   if (!tx_held(ber, tx_sf) || bidx >= ber->blocks_per_sf) {
     ber->unmatched_blocks++;
     return;
   }
-  ber->errors += block_errors(ber, tx_sf, beat->tdata, beat->tuser, &symbols);
+  ber->last_tx_sf = tx_sf;
+  ber->errors += block_errors(ber, tx_sf, beat->tdata, beat->tuser, &symbols, &skipped);
+  ber->skipped += skipped;
   ber->bits += symbols * bits_of[beat_field(ber, beat->tuser, 0, 2)];
   ber->payload_symbols += symbols;
 
@@ -314,7 +356,7 @@ int tb_ber_beat(void *handle, long long cycle, int held, const svOpenArrayHandle
                 const svOpenArrayHandle tuser_words) {
   tb_ber_t *ber = (tb_ber_t *)handle;
   tb_beat_t beat;
-  long long best = -1, best_errors = 0, candidate, symbols;
+  long long best = -1, best_errors = 0, candidate, symbols, skipped;
   int k, scored, bidx;
 
   beat.cycle = cycle;
@@ -347,7 +389,7 @@ int tb_ber_beat(void *handle, long long cycle, int held, const svOpenArrayHandle
 
   /* Pair the received superframe with the sent one that fits this beat best */
   for (candidate = ber->tx->sf; tx_held(ber, candidate); candidate--) {
-    long long e = block_errors(ber, candidate, beat.tdata, beat.tuser, &symbols);
+    long long e = block_errors(ber, candidate, beat.tdata, beat.tuser, &symbols, &skipped);
     if (best < 0 || e < best_errors) {
       best = candidate;
       best_errors = e;
@@ -383,6 +425,19 @@ void tb_ber_restart(void *handle) {
   ber->waiting_count = 0;
 }
 
+/* Leave symbols first to last of a sent superframe out of the count, on the polarizations of
+   pols (bit 0 X, bit 1 Y). Returns -1 when the list is full. */
+int tb_ber_skip(void *handle, long long tx_sf, int pols, int first, int last) {
+  tb_ber_t *ber = (tb_ber_t *)handle;
+  if (ber->skip_count == TB_SKIPS) return -1;
+  ber->skip_sf[ber->skip_count] = tx_sf;
+  ber->skip_pols[ber->skip_count] = pols;
+  ber->skip_first[ber->skip_count] = first;
+  ber->skip_last[ber->skip_count] = last;
+  ber->skip_count++;
+  return 0;
+}
+
 /* Bits, errors and the latency of the blocks that were not held */
 void tb_ber_report(void *handle, long long *bits, long long *errors, int *latency_min,
                    int *latency_max, int *latency_count) {
@@ -409,6 +464,9 @@ long long tb_ber_value(void *handle, const char *name) {
   if (!strcmp(name, "latency_count")) return ber->latency_count;
   if (!strcmp(name, "held_count")) return ber->held_count;
   if (!strcmp(name, "held_min")) return ber->held_min;
+  if (!strcmp(name, "last_tx_sf")) return ber->last_tx_sf;
+  if (!strcmp(name, "slot_errors")) return ber->slot_errors;
+  if (!strcmp(name, "skipped")) return ber->skipped;
   fprintf(stderr, "tb_ber_value: unknown result %s\n", name);
   return -1;
 }

@@ -22,6 +22,8 @@ module tb_top;
                                              output longint errors, output int latency_min,
                                              output int latency_max, output int latency_count);
   import "DPI-C" function longint tb_ber_value(input chandle h, input string name);
+  import "DPI-C" function int tb_ber_skip(input chandle h, input longint tx_sf, input int pols,
+                                          input int first, input int last);
 
   localparam int TDATA_WORDS = W_TDATA / 32;
   localparam int TUSER_WORDS = (W_TUSER + 31) / 32;

@@ -15,6 +15,14 @@ localparam int RECONFIG_MIN_ERRORS = 100;
 // Superframes skipped after the one following a boundary before steady state is taken
 localparam int RECONFIG_SETTLE = 2;
 
+// Quadrant step of a switch with a slip, one quadrant on X inside pilot period 100 of the first
+// superframe of the new format. The pulse tails carry the step into the four symbols before
+// it, and the symbols up to the next pilot are turned until that pilot corrects them, so those
+// X symbols are left out of the count.
+localparam int SWITCH_SLIP_PILOT = 100;
+localparam int SWITCH_SLIP_LANE = 15;
+localparam int SWITCH_SLIP_ISI = 4;
+
 localparam real LIGHT_SPEED = 299792458.0;
 localparam real WAVELENGTH_NM = 1550.0;
 
@@ -33,6 +41,20 @@ longint scored_errors = 0;
 bit     beat_taken = 1'b0;
 int     beat_format;
 bit     beat_start;
+
+// Sent superframe of the first beat of each output superframe, and the format switches of the
+// transmitter by sent superframe
+int     sf_tx[int];
+longint switch_sent_sf[$];
+int     switch_sent_format[$];
+int     initial_format = 0;
+longint format_beat_errors = 0;
+longint beats_seen = 0;
+
+// Options of a judged format switch
+bit     switch_esn0_step = 1'b0;
+real    switch_esn0_db;
+bit     switch_slip = 1'b0;
 
 // Current active setting and results
 int     active_format;
@@ -61,13 +83,31 @@ always @(negedge clk) begin
 
     // Score the beat against its superframe
     if (beat_taken) begin
+      longint sent_sf, scored_beats;
       bits   = tb_ber_value(ber, "bits");
       errors = tb_ber_value(ber, "errors");
+
+      // Check the format field against the switches of the transmitter
+      scored_beats = tb_ber_value(ber, "beats");
+      sent_sf = tb_ber_value(ber, "last_tx_sf");
+      if (scored_beats != beats_seen && sent_sf >= 0) begin
+        int expect_format = initial_format;
+        foreach (switch_sent_sf[k]) if (sent_sf >= switch_sent_sf[k]) expect_format = switch_sent_format[k];
+        if (beat_format != expect_format) begin
+          format_beat_errors++;
+          if (format_beat_errors <= REPORT_LIMIT)
+            $display("[%0d] beat of sent superframe %0d carries format %0d, expected %0d", cycle,
+                     sent_sf, beat_format, expect_format);
+        end
+      end
+      beats_seen = scored_beats;
+
       if (beat_start) begin
         out_sf++;
         sf_bits[out_sf] = 0;
         sf_errors[out_sf] = 0;
         sf_formats[out_sf] = 0;
+        sf_tx[out_sf] = int'(sent_sf);
         if (commits_waiting > 0) begin
           boundaries.push_back(out_sf);
           commits_waiting--;
@@ -151,7 +191,7 @@ endtask
 // superframe that the sent superframe after it becomes. The sent start reaches the timer tag
 // about L_ING + L_TIM blocks later, which must fall in the second half of a superframe.
 task automatic pair_next_superframe(input int next_format, output int target,
-                                    output longint first_block);
+                                    output longint first_block, output longint next_sent_sf);
   longint emitted, start_sf, generated;
   longint start_cycle;
   int sf, bidx, lead;
@@ -177,7 +217,8 @@ task automatic pair_next_superframe(input int next_format, output int target,
   if (lead < 4 || lead > BLOCKS_PER_SF / 2)
     finish(1'b0, $sformatf("sent and received superframes not paired (lead %0d blocks)", lead));
   target = sf + 2;
-  first_block = ((tx_superframe(emitted * P - 1) + 1) * SF_LEN - sf_offset) / P;
+  next_sent_sf = tx_superframe(emitted * P - 1) + 1;
+  first_block = (next_sent_sf * SF_LEN - sf_offset) / P;
 endtask
 
 task automatic arm_commit(input int target);
@@ -209,6 +250,13 @@ task automatic judge_change(input string kind, input int old_format, input int n
   boundary = boundaries[$];
   wait_out_sf(boundary + RECONFIG_SETTLE + steady);
   check_locked({"after the ", kind, " change"});
+
+  // The commit block must start the output superframe of the first sent superframe of the new
+  // format
+  if (kind == "format" && switch_sent_sf.size() != 0 && sf_tx.exists(boundary) &&
+      sf_tx[boundary] != int'(switch_sent_sf[$]))
+    reconfig_fail($sformatf("format change: boundary at sent superframe %0d, transmitter switched at %0d",
+                            sf_tx[boundary], switch_sent_sf[$]));
 
   // Check the format of every beat on both sides of the boundary
   for (int k = boundary - steady; k <= boundary + RECONFIG_SETTLE + steady; k++) begin
@@ -249,17 +297,53 @@ task automatic judge_change(input string kind, input int old_format, input int n
                             RECONFIG_RATIO_LIMIT));
 endtask
 
-// Format change, the transmitter switching at the same superframe
-task automatic change_format(input int new_format, input int steady);
-  int target;
-  longint first_block;
+// Format change, the transmitter switching at the same superframe. A judged change can also
+// step the noise level and carry a slip at the boundary.
+task automatic change_format(input int new_format, input int steady, input bit judged);
+  int target, slips_before, slips_after;
+  longint first_block, sent_sf, slip_symbol;
   int old_format = active_format;
-  $display("[%0d] format change from %0d to %0d", cycle, old_format, new_format);
+  $display("[%0d] %s format change from %0d to %0d", cycle, judged ? "judged" : "preparing",
+           old_format, new_format);
   apb_write(tb_reg("CFG_MODE"), mode_word(new_format, active_a, active_bank));
-  pair_next_superframe(new_format, target, first_block);
+  apb_read(tb_reg("MON_SLIP"), slips_before);
+  pair_next_superframe(new_format, target, first_block, sent_sf);
+  switch_sent_sf.push_back(sent_sf);
+  switch_sent_format.push_back(new_format);
+  $display("[%0d] transmitter switches at sent superframe %0d (ADC block %0d)", cycle, sent_sf,
+           first_block);
+
+  // Step the noise level with the first block of the new format
+  if (judged && switch_esn0_step) begin
+    channel_set(channel, "esn0_step_block", real'(first_block));
+    channel_set(channel, "esn0_step_db", switch_esn0_db);
+    $display("[%0d] Es/N0 moves to %.1f dB from ADC block %0d", cycle, switch_esn0_db,
+             first_block);
+  end
+
+  // Schedule the slip inside the first superframe of the new format
+  if (judged && switch_slip) begin
+    slip_symbol = sent_sf * SF_LEN + SWITCH_SLIP_PILOT * 32 + SWITCH_SLIP_LANE - sf_offset;
+    channel_set(channel, "slip_at", real'(slip_symbol));
+    channel_set(channel, "slip_pols", 1.0);
+    channel_set(channel, "slip_turn", 1.0);
+    if (tb_ber_skip(ber, sent_sf, 1, SWITCH_SLIP_PILOT * 32 + SWITCH_SLIP_LANE - SWITCH_SLIP_ISI,
+                    SWITCH_SLIP_PILOT * 32 + 31) != 0)
+      finish(1'b0, "skip list of the bit counter full");
+    $display("[%0d] one-quadrant step on X at symbol %0d (pilot period %0d, lane %0d of sent superframe %0d)",
+             cycle, slip_symbol, SWITCH_SLIP_PILOT, SWITCH_SLIP_LANE, sent_sf);
+  end
+
   arm_commit(target);
   active_format = new_format;
-  judge_change("format", old_format, new_format, steady, 1'b1);
+  judge_change("format", old_format, new_format, steady, judged);
+
+  // Count the corrections made while the change was judged
+  apb_read(tb_reg("MON_SLIP"), slips_after);
+  $display("[%0d] MON_SLIP grew by %0d across the change", cycle, slips_after - slips_before);
+  if (judged && switch_slip && slips_after - slips_before != 1)
+    reconfig_fail($sformatf("format change with a slip: MON_SLIP grew by %0d, one step sent",
+                            slips_after - slips_before));
 endtask
 
 // Covariance window change. Every sub-block window near the boundary holds sums of both
@@ -302,7 +386,7 @@ endtask
 task automatic change_bank(input real cd_old, input real cd_new, input real delay_old,
                            output real delay_new, input int steady, input real burst_gain);
   int target, new_bank, sf;
-  longint first_block;
+  longint first_block, sent_sf;
   int sat_before[4], sat_after[4];
   new_bank = 1 - active_bank;
   write_bank(new_bank, cd_old, cd_new, delay_old, delay_new);
@@ -310,7 +394,7 @@ task automatic change_bank(input real cd_old, input real cd_new, input real dela
 
   if (burst_gain > 1.0) begin
     for (int k = 0; k < 4; k++) apb_read(tb_reg("MON_DROP") - 16 + 4 * k, sat_before[k]);
-    pair_next_superframe(-1, target, first_block);
+    pair_next_superframe(-1, target, first_block, sent_sf);
 
     // Saturate the eight ADC blocks around the one that starts the named superframe
     channel_set(channel, "burst_block", real'(first_block - 4));
@@ -399,12 +483,12 @@ endtask
 
 // Changes named in +change, one after another on a locked receiver
 task automatic run_reconfig();
-  string  changes, name, to_name, reason;
+  string  changes, name, to_name, start_name, reason;
   string  steps[$];
-  int     format, to_format, a_code, steady, lock_loss_before, lock_loss_after, status;
-  int     probe_total;
-  real    esn0_db, cfo_hz, residual, cd_channel, cd_bank, delay, delay_new, burst_gain;
-  longint unmatched;
+  int     format, to_format, start_format, a_code, steady, lock_loss_before, lock_loss_after;
+  int     status, probe_total, slip_value;
+  real    esn0_db, esn0_from, cfo_hz, residual, cd_channel, cd_bank, delay, delay_new, burst_gain;
+  longint unmatched, slot_errors, skipped;
 
   // Read the run settings
   if (!$value$plusargs("change=%s", changes)) changes = "format,window,bank,cancel,apply_now,burst";
@@ -416,10 +500,23 @@ task automatic run_reconfig();
   if (!$value$plusargs("steady=%d", steady)) steady = 8;
   if (!$value$plusargs("residual=%f", residual)) residual = 4.0;
   if (!$value$plusargs("burst_gain=%f", burst_gain)) burst_gain = 4.0;
+  if (!$value$plusargs("start=%s", start_name)) start_name = name;
+  if (!$value$plusargs("slip=%d", slip_value)) slip_value = 0;
+  switch_slip = slip_value != 0;
+
+  // The run starts at the Es/N0 of +esn0_from when given and moves to +esn0 with the first
+  // judged format change
+  switch_esn0_db = esn0_db;
+  if ($value$plusargs("esn0_from=%f", esn0_from)) begin
+    switch_esn0_step = 1'b1;
+    esn0_db = esn0_from;
+  end
   format = format_code(name);
   to_format = format_code(to_name);
-  if (format < 0 || to_format < 0) finish(1'b0, {"unknown format ", name, " or ", to_name});
-  if (!FMT_SUPPORT[format] || !FMT_SUPPORT[to_format])
+  start_format = format_code(start_name);
+  if (format < 0 || to_format < 0 || start_format < 0)
+    finish(1'b0, {"unknown format ", name, ", ", to_name, " or ", start_name});
+  if (!FMT_SUPPORT[format] || !FMT_SUPPORT[to_format] || !FMT_SUPPORT[start_format])
     finish(1'b0, "format not supported by this build");
   begin
     int start = 0;
@@ -439,16 +536,17 @@ task automatic run_reconfig();
            cycle, name, esn0_db, cfo_hz / 1.0e9, cd_channel, cd_bank, changes);
 
   // Set up the acceptance channel with offset and dispersion
-  acceptance_channel(channel, format, esn0_db);
+  acceptance_channel(channel, start_format, esn0_db);
   channel_set(channel, "cfo_hz", cfo_hz);
   channel_set(channel, "cd_ps_nm", cd_channel);
 
   // Cold start
   channel_on = 1'b1;
   reset_all();
-  program_receiver(format, cd_bank, delay);
+  program_receiver(start_format, cd_bank, delay);
   wait_lock(RECONFIG_LOCK_LIMIT);
-  active_format = format;
+  active_format = start_format;
+  initial_format = start_format;
   active_a = 2;
   active_bank = 0;
   apb_read(tb_reg("MON_LOCK_LOSS"), lock_loss_before);
@@ -459,9 +557,12 @@ task automatic run_reconfig();
   wait_out_sf(steady + RECONFIG_SETTLE);
   $display("[%0d] %0d output superframes after lock", cycle, out_sf + 1);
 
+  // Reach the first format of the run through an unjudged change
+  if (start_format != format) change_format(format, steady, 1'b0);
+
   foreach (steps[i]) begin
     case (steps[i])
-      "format": change_format(to_format, steady);
+      "format": change_format(to_format, steady, 1'b1);
       "window": change_window(a_code, steady);
       "bank": begin
         change_bank(cd_bank, cd_channel, delay, delay_new, steady, 1.0);
@@ -490,8 +591,12 @@ task automatic run_reconfig();
   probe_total = 0;
   for (int f = 0; f < FIELDS; f++) probe_total += probe_count[f];
   unmatched = tb_ber_value(ber, "unmatched");
+  slot_errors = tb_ber_value(ber, "slot_errors");
+  skipped = tb_ber_value(ber, "skipped");
   $display("[%0d] %0d beats, %0d output mismatches, %0d APB mismatches, %0d unit boundary mismatches, %0d blocks matching no sent superframe",
            cycle, beats, mismatches, apb_mismatches, probe_total, unmatched);
+  $display("[%0d] %0d beats with a format other than that of their sent superframe, %0d beats with a filled unused LLR slot, %0d payload symbols left out next to the slip",
+           cycle, format_beat_errors, slot_errors, skipped);
   foreach (ratio_lines[i]) $display("[%0d] BER ratio %s", cycle, ratio_lines[i]);
 
   // Judge
@@ -501,6 +606,9 @@ task automatic run_reconfig();
   else if (probe_total != 0) reason = $sformatf("%0d unit boundary mismatches against the model", probe_total);
   else if (apb_errors != 0) reason = $sformatf("%0d APB transfers refused", apb_errors);
   else if (unmatched != 0) reason = $sformatf("%0d blocks match no sent superframe", unmatched);
+  else if (format_beat_errors != 0)
+    reason = $sformatf("%0d beats carry a format other than that of their sent superframe", format_beat_errors);
+  else if (slot_errors != 0) reason = $sformatf("%0d beats fill an LLR slot their format does not use", slot_errors);
   else if (missing_blocks != 0 || bubbles != 0)
     reason = $sformatf("%0d blocks missing and %0d bubbles in the stream", missing_blocks, bubbles);
   else if (input_stalls != 0) reason = $sformatf("%0d cycles without ADC samples", input_stalls);
