@@ -14,10 +14,13 @@ localparam int FORMAT_BANK_DELAY = S / 2;
 
 // Bit errors of one symbol come together, so the spread of an error count is taken as that of
 // independent symbols, scaled to bits
-localparam real FORMAT_SIGMAS = 4.0;
+localparam real FORMAT_SIGMAS = 3.0;
 
-// Allowed loss against AWGN theory in dB
-real    format_allowance_db = 1.0;
+// Design budget of the specification for the whole receiver after acquisition, in dB from
+// theory at BER 1e-3 on AWGN with the acceptance phase noise
+function automatic real format_budget_db(input int format);
+  return format <= 1 ? 1.0 : 1.5;
+endfunction
 
 // Blocks of decision-directed operation after lock before scoring. The equalizer adapts once
 // per block whatever P is, and the QPSK error rate at P = 32 stops falling after about 4,000
@@ -140,23 +143,24 @@ task automatic run_formats();
   int     delay_start;
   real    ber_rtl, ber_model, theory, theory_limit, sigma_low, sigma_high, penalty_db;
   int     bits_per_symbol;
+  real    budget_db;
   string  reason;
 
   // Read the format, the noise level and the scoring plan
   if (!$value$plusargs("format=%s", name)) name = "qpsk";
   if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = 10.0;
   if (!$value$plusargs("settle_blocks=%d", settle_blocks)) settle_blocks = FORMAT_SETTLE_BLOCKS;
-  void'($value$plusargs("allowance=%f", format_allowance_db));
   format = format_code(name);
   if (format < 0) finish(1'b0, {"unknown format ", name});
   if (!FMT_SUPPORT[format]) finish(1'b0, {name, " is not supported by this build"});
   bits_per_symbol = format == 0 ? 2 : (format == 1 ? 4 : (format == 2 ? 5 : 6));
+  budget_db = format_budget_db(format);
   theory = tb_ber_theory(format, esn0_db);
-  theory_limit = tb_ber_theory(format, esn0_db - format_allowance_db);
+  theory_limit = tb_ber_theory(format, esn0_db - budget_db);
   $display("[%0d] format %s, Es/N0 %.2f dB, Wiener phase noise %.0f kHz, A = 96", cycle, name,
            esn0_db, ACCEPT_LINEWIDTH_HZ / 1.0e3);
-  $display("[%0d] AWGN theory BER %.3e, limit %.3e at %.2f dB less, %0d blocks to settle, %0d superframes to score",
-           cycle, theory, theory_limit, format_allowance_db, settle_blocks, superframes);
+  $display("[%0d] AWGN theory BER %.3e, budget %.1f dB, theory %.3e at %.2f dB, %0d blocks to settle, %0d superframes to score",
+           cycle, theory, budget_db, theory_limit, esn0_db - budget_db, settle_blocks, superframes);
 
   // Counters that read the sent record of the main one
   rtl_score = tb_ber_new_shared(ber);
@@ -235,8 +239,9 @@ task automatic run_formats();
            cycle, beats, mismatches, apb_mismatches, probe_total);
   $display("[%0d] RTL BER %.3e (%0d errors in %0d bits), model BER %.3e (%0d errors in %0d bits)",
            cycle, ber_rtl, errors, bits, ber_model, model_errors, model_bits);
-  $display("[%0d] theory %.3e, accepted %.3e to %.3e, loss against theory %.2f dB", cycle, theory,
-           theory - sigma_low, theory_limit + sigma_high, penalty_db);
+  $display("[%0d] theory %.3e, accepted %.3e to %.3e (theory %.1f dB lower plus %.0f sigma), loss against theory %.2f dB, budget %.1f dB",
+           cycle, theory, theory - sigma_low, theory_limit + sigma_high, budget_db, FORMAT_SIGMAS,
+           penalty_db, budget_db);
   $display("[%0d] ADC-to-LLR latency %0d to %0d cycles over %0d blocks (specified %0d), %0d to %0d from the first symbol, NCO delay %0d to %0d",
            cycle, latency_min, latency_max, latency_count, spec_latency, first_min, first_max,
            nco_delay_min, nco_delay_max);
@@ -257,8 +262,8 @@ task automatic run_formats();
   else if (ber_rtl < theory - sigma_low)
     reason = $sformatf("BER %.3e below AWGN theory %.3e", ber_rtl, theory);
   else if (ber_rtl > theory_limit + sigma_high)
-    reason = $sformatf("BER %.3e above %.3e, theory %.2f dB lower", ber_rtl,
-                       theory_limit + sigma_high, format_allowance_db);
+    reason = $sformatf("BER %.3e above %.3e, the budget of %.1f dB plus %.0f sigma", ber_rtl,
+                       theory_limit + sigma_high, budget_db, FORMAT_SIGMAS);
   else if (latency_count == 0) reason = "latency not measured";
   else if (nco_delay_min != nco_delay_max)
     reason = $sformatf("NCO delay moved from %0d to %0d samples while scoring", nco_delay_min,
