@@ -21,6 +21,12 @@ localparam real ACQ_NCO_DRIFT_LIMIT = 0.25;
 // Lane delays of the channel in samples, cancelled by the skew registers
 real    acq_skew                   [4] = '{0.0, 0.25, -0.375, 0.125};
 
+// Format of the cold start and the acquisition settings of the frequency unit, which a dense
+// format may need larger (+kc, +frq_dwell)
+int     acq_format = 0;
+int     acq_kc = 6;
+int     acq_frq_dwell = 1000;
+
 // Cycle watch of the reset, the stream and the timing loop
 bit     acq_watch = 1'b0;
 bit     acq_rst_seen = 1'b0;
@@ -99,6 +105,7 @@ task automatic acq_channel(input real cfo_hz, input real clock_ppm, input real t
   channel_set(channel, "linewidth_hz", ACQ_LINEWIDTH_HZ);
   channel_set(channel, "awgn_on", 1.0);
   channel_set(channel, "esn0_db", esn0_db);
+  channel_set(channel, "format", real'(acq_format));
   $display(
       "[%0d] channel: offset %.2f GHz, clock %.1f ppm, timing phase %.2f sample, dispersion %.1f ps/nm over %0d samples, Es/N0 %.1f dB, %.0f kHz",
       cycle, cfo_hz / 1.0e9, clock_ppm, tau, acq_span_dispersion(), CD_SPAN, esn0_db,
@@ -128,13 +135,13 @@ task automatic acq_program();
   $display("[%0d] writing settings", cycle);
   for (int k = 0; k < 20; k++)
     apb_write(tb_reg("CFG_LABEL0") + 4 * k, msl_channel_label_word(channel, k));
-  apb_write(tb_reg("CFG_MODE"), 0 | (2 << 4));
+  apb_write(tb_reg("CFG_MODE"), acq_format | (2 << 4));
   apb_write(tb_reg("CFG_ING"), 8 | (8 << 8));
   for (int k = 0; k < 4; k++) apb_write(tb_reg("CFG_SKEW0") + 4 * k, acq_skew_code(acq_skew[k]));
   tb_ber_delay(ber, ING_SKEW + 1);
   apb_write(tb_reg("CFG_TIM"), 2 | (0 << 8));
   apb_write(tb_reg("CFG_EQ"), 7 | (9 << 8) | (8 << 16));
-  apb_write(tb_reg("CFG_FRQ"), 6 | (4 << 8) | (8 << 16));
+  apb_write(tb_reg("CFG_FRQ"), acq_kc | (4 << 8) | (8 << 16));
   apb_write(tb_reg("CFG_DMP_SCALE"), 16 | (16 << 8) | (16 << 16) | (16 << 24));
   apb_write(tb_reg("FRM_LOSS"), 4);
 
@@ -144,7 +151,7 @@ task automatic acq_program();
   apb_write(tb_reg("SEQ_STEP1") + 4, timing_dwell | ((2 * timing_dwell) << 16));
   apb_write(tb_reg("SEQ_STEP1") + 8, 4000 | (8000 << 16));
   apb_write(tb_reg("SEQ_STEP1") + 12, 1000 | (4000 << 16));
-  apb_write(tb_reg("SEQ_STEP1") + 16, 1000 | (4000 << 16));
+  apb_write(tb_reg("SEQ_STEP1") + 16, acq_frq_dwell | ((4 * acq_frq_dwell) << 16));
   apb_write(tb_reg("SEQ_STEP1") + 20, 0 | ((5 * BLOCKS_PER_SF + 400) << 16));
   apb_write(tb_reg("SEQ_STEP1") + 24, 0 | (200 << 16));
   apb_write(tb_reg("SEQ_STEP1") + 28, 0 | ((4 * BLOCKS_PER_SF + 400) << 16));
@@ -210,6 +217,7 @@ endfunction
 // Cold start on the impaired channel, then a forced loss of frame and the relock
 task automatic run_acquire();
   real cfo_ghz, clock_ppm, tau, esn0_db;
+  string format_name;
   int relock, limit_value, losses, relocks, probe_total;
   longint limit_symbols, acquire_symbols, relock_symbols, loss_cycle;
   longint bits, errors, unmatched, relock_bits, relock_errors, relock_unmatched;
@@ -221,7 +229,20 @@ task automatic run_acquire();
   if (!$value$plusargs("cfo_ghz=%f", cfo_ghz)) cfo_ghz = 2.5;
   if (!$value$plusargs("ppm=%f", clock_ppm)) clock_ppm = 20.0;
   if (!$value$plusargs("tau=%f", tau)) tau = 0.0;
-  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACQ_ESN0_DB;
+  if (!$value$plusargs("format=%s", format_name)) format_name = "qpsk";
+  acq_format = format_code(format_name);
+  if (acq_format < 0) finish(1'b0, {"unknown format ", format_name});
+  if (!FMT_SUPPORT[acq_format]) finish(1'b0, {format_name, " is not supported by this build"});
+  void'($value$plusargs("kc=%d", acq_kc));
+  void'($value$plusargs("frq_dwell=%d", acq_frq_dwell));
+  if (acq_kc < 0 || acq_kc > 31 || acq_frq_dwell < 1 || acq_frq_dwell > 16383)
+    finish(1'b0, "+kc or +frq_dwell out of its field");
+
+  // A dense format runs where its theory BER is 1e-3, as QPSK does at the default 9.8 dB
+  if (!$value$plusargs("esn0=%f", esn0_db))
+    esn0_db = acq_format == 0 ? ACQ_ESN0_DB : real'($rtoi(theory_esn0(acq_format, 1.0e-3) * 10.0 + 0.5)) / 10.0;
+  $display("[%0d] cold start in %s, KC %0d, frequency step dwell %0d cycles", cycle, format_name,
+           acq_kc, acq_frq_dwell);
   if (!$value$plusargs("relock=%d", relock)) relock = 1;
   if (!$value$plusargs("acq_limit=%d", limit_value)) limit_value = 2 * ACQ_TARGET_SYMBOLS;
   limit_symbols = limit_value;
@@ -259,8 +280,8 @@ task automatic run_acquire();
   nco_drift = acq_nco_drift();
   ted_mean = acq_ted_count > 0 ? acq_ted_sum / acq_ted_count : 0.0;
   ted_rms = acq_ted_count > 0 ? $sqrt(acq_ted_square / acq_ted_count) : 0.0;
-  $display("[%0d] after lock: %0d bit errors in %0d bits (BER %.3e), %0d blocks unmatched", cycle,
-           errors, bits, ber_lock, unmatched);
+  $display("[%0d] after lock: %0d bit errors in %0d bits (BER %.3e, AWGN theory %.3e), %0d blocks unmatched",
+           cycle, errors, bits, ber_lock, tb_ber_theory(acq_format, esn0_db), unmatched);
   $display(
       "[%0d] residual clock offset %.3f ppm, NCO moved %.4f sample over %0d blocks, mean timing error %.1f (rms %.1f, %0d blocks)",
       cycle, residual_ppm, nco_drift, acq_nco_trace.size(), ted_mean, ted_rms, acq_ted_count);
@@ -352,8 +373,9 @@ task automatic run_acquire();
   relock_ber_text = relock_bits > 0 ? $sformatf("%.2e", real'(relock_errors) / real'(relock_bits)) :
       "none";
   $display(
-      "ROW | P = %0d | %.1f GHz | %.0f ppm | tau %.2f | %0d | %s | %.2e | %s | %.3f ppm | %0d to %0d |",
-      P, cfo_ghz, clock_ppm, tau, acquire_symbols, relock_text, ber_lock, relock_ber_text,
+      "ROW | P = %0d | %s | %.1f dB | KC %0d | %.1f GHz | %.0f ppm | tau %.2f | %0d | %s | %.2e | %s | %.3f ppm | %0d to %0d |",
+      P, format_name, esn0_db, acq_kc, cfo_ghz, clock_ppm, tau, acquire_symbols, relock_text,
+      ber_lock, relock_ber_text,
       residual_ppm, acq_delay_min, acq_delay_max);
 
   foreach (failures[k]) $display("check failed: %s", failures[k]);
