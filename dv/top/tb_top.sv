@@ -505,6 +505,7 @@ module tb_top;
   `include "tb_top_slips.svh"
   `include "tb_top_acquire.svh"
   `include "tb_top_loops.svh"
+  `include "tb_top_taps.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e";
@@ -539,6 +540,7 @@ module tb_top;
       "slips": run_slips();
       "acquire": run_acquire();
       "loops": run_loops();
+      "taps": run_taps();
       default: finish(1'b0, {"unknown test ", test_name});
     endcase
   end
