@@ -22,6 +22,8 @@ module tb_top;
                                              output longint errors, output int latency_min,
                                              output int latency_max, output int latency_count);
   import "DPI-C" function longint tb_ber_value(input chandle h, input string name);
+  import "DPI-C" function int tb_ber_skip(input chandle h, input longint tx_sf, input int pols,
+                                          input int first, input int last);
 
   localparam int TDATA_WORDS = W_TDATA / 32;
   localparam int TUSER_WORDS = (W_TUSER + 31) / 32;
@@ -503,6 +505,7 @@ module tb_top;
   `include "tb_top_slips.svh"
   `include "tb_top_acquire.svh"
   `include "tb_top_loops.svh"
+  `include "tb_top_taps.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e";
@@ -537,6 +540,7 @@ module tb_top;
       "slips": run_slips();
       "acquire": run_acquire();
       "loops": run_loops();
+      "taps": run_taps();
       default: finish(1'b0, {"unknown test ", test_name});
     endcase
   end
