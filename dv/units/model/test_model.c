@@ -750,11 +750,19 @@ static void test_equalizer(int p) {
         }
       }
 
-      /* Taps xx from the snapshot against acc = start - sat32(g * 2^12), g = e0 * conj(x[1 - t]) */
+      /* Taps xx from the snapshot against acc = start - sat32(g * 2^12), g = sum of e_k * conj(x[2k + 1 - t]).
+         Every error carries the pin error j floor(z_k / 32) of output symbol z_k = x[2k - back], because the
+         start taps give a real positive centre determinant, and symbol 0 adds 100 - 37j. */
       if (b > first_use + 1 && b <= first_use + 1 + taps) {
-        int tap = b - first_use - 2, idx = 1 - tap;
-        int64_t xr = kept[2 * (s + idx)], xi = kept[2 * (s + idx) + 1];
-        int64_t gr = 100 * xr + (-37) * xi, gi = (-37) * xr - 100 * xi;
+        int tap = b - first_use - 2, j;
+        int64_t gr = 0, gi = 0;
+        for (j = 0; j < MSL_G; j++) {
+          int64_t zr = kept[2 * (s + 2 * j - back)], zi = kept[2 * (s + 2 * j - back) + 1];
+          int64_t er = -msl_shr_floor(zi, 5) + (j == 0 ? 100 : 0), ei = msl_shr_floor(zr, 5) + (j == 0 ? -37 : 0);
+          int64_t xr = kept[2 * (s + 2 * j + 1 - tap)], xi = kept[2 * (s + 2 * j + 1 - tap) + 1];
+          gr += er * xr + ei * xi;
+          gi += ei * xr - er * xi;
+        }
         int64_t ar = (tap == centre ? ((int64_t)1 << 30) : 0) - msl_sat(gr * 4096, 32);
         int64_t ai = -msl_sat(gi * 4096, 32);
         uint32_t expect_word = ((uint32_t)((ai >> 16) & 0xffff) << 16) | (uint32_t)((ar >> 16) & 0xffff);
