@@ -807,6 +807,24 @@ void msl_rx_destroy(msl_rx_model_t *model);
 void msl_rx_step(msl_rx_model_t *model, const msl_rx_in_t *in, msl_rx_out_t *out);
 const msl_rx_probe_t *msl_rx_probe(const msl_rx_model_t *model);
 
+/* A hook sees the unit outputs of the cycle before they are routed (routed 0) and may
+   replace them, then the unit inputs before the units are clocked (routed 1). Ideal-stage
+   measurements put a twin or a genie in place of one unit this way. */
+typedef struct {
+  msl_rx_probe_t *now;
+  msl_ingest_in_t *ingest;
+  msl_timing_in_t *timing;
+  msl_cdc_in_t *cdc;
+  msl_equalizer_in_t *equalizer;
+  msl_freq_in_t *freq;
+  msl_cpr_in_t *cpr;
+  msl_frame_in_t *frame;
+  msl_demap_in_t *demap;
+} msl_rx_ports_t;
+
+typedef void (*msl_rx_hook_t)(void *context, int routed, msl_rx_ports_t *ports);
+void msl_rx_set_hook(msl_rx_model_t *model, msl_rx_hook_t hook, void *context);
+
 /* One unit boundary field as raw port values, returns the count (field numbers as the
    testbench probes: ingest x, y, control, then timing, cdc, equalizer, freq, cpr, frame,
    sequencer, staging set and the demapper drop pulse) */

@@ -82,6 +82,8 @@ struct msl_rx_model {
   msl_cpr_in_t cpr_in;
   msl_frame_in_t frame_in;
   msl_demap_in_t demap_in;
+  msl_rx_hook_t hook;
+  void *hook_context;
 };
 
 msl_rx_model_t *msl_rx_create(int p) {
@@ -127,6 +129,26 @@ void msl_rx_destroy(msl_rx_model_t *model) {
 
 const msl_rx_probe_t *msl_rx_probe(const msl_rx_model_t *model) { return &model->probe; }
 
+void msl_rx_set_hook(msl_rx_model_t *model, msl_rx_hook_t hook, void *context) {
+  model->hook = hook;
+  model->hook_context = context;
+}
+
+static void msl_rx_call_hook(msl_rx_model_t *model, int routed) {
+  msl_rx_ports_t ports;
+  if (!model->hook) return;
+  ports.now = &model->probe;
+  ports.ingest = &model->ingest_in;
+  ports.timing = &model->timing_in;
+  ports.cdc = &model->cdc_in;
+  ports.equalizer = &model->equalizer_in;
+  ports.freq = &model->freq_in;
+  ports.cpr = &model->cpr_in;
+  ports.frame = &model->frame_in;
+  ports.demap = &model->demap_in;
+  model->hook(model->hook_context, routed, &ports);
+}
+
 void msl_rx_step(msl_rx_model_t *model, const msl_rx_in_t *in, msl_rx_out_t *out) {
   msl_rx_probe_t *now = &model->probe;
   int s = model->geom.s;
@@ -147,6 +169,7 @@ void msl_rx_step(msl_rx_model_t *model, const msl_rx_in_t *in, msl_rx_out_t *out
   msl_cpr_peek(model->cpr, core_rst_n, &now->cpr);
   msl_frame_peek(model->frame, core_rst_n, &now->frame);
   msl_demap_peek(model->demap, core_rst_n, &now->demap);
+  msl_rx_call_hook(model, 0);
 
   /* Control plane */
   {
@@ -299,6 +322,7 @@ void msl_rx_step(msl_rx_model_t *model, const msl_rx_in_t *in, msl_rx_out_t *out
     u->seq_llr_en = now->ctrl.seq_llr_en;
     u->m_axis_tready = in->m_axis_tready;
   }
+  msl_rx_call_hook(model, 1);
 
   /* Clock every unit, outputs already collected */
   {
