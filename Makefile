@@ -7,7 +7,7 @@ BUILD_DIR ?= build
 TEST ?=
 export TMPDIR := /tmp
 
-.PHONY: all test sim longtest lint elab formal mutants accuracy acquisition synth clean
+.PHONY: all test sim longtest lint elab formal mutants accuracy penalty acquisition synth clean
 
 all: lint elab formal test
 
@@ -78,6 +78,17 @@ accuracy:
 	cat $(BUILD_DIR)/accuracy/p128.log $(BUILD_DIR)/accuracy/p64.log >$(BUILD_DIR)/accuracy/sweep.log; \
 	$${PYTHON:-python3} dv/units/model_rx/ber_theory.py --log $(BUILD_DIR)/accuracy/sweep.log || rc=1; \
 	exit $$rc
+
+# Measure the penalty of the chained receiver model against AWGN theory, one ideal stage at a time
+PENALTY_JOBS ?= 3
+PENALTY_BUILD = gcc -O2 -ffunction-sections -fdata-sections -Wl,--gc-sections \
+	  -Idv/model -Idv/channel -Isw/include -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd \
+	  dv/units/penalty/test_penalty.c dv/model/*.c dv/channel/msl_channel.c -lm
+penalty:
+	@mkdir -p $(BUILD_DIR)/penalty; set -e; \
+	$(PENALTY_BUILD) -o $(BUILD_DIR)/penalty/penalty; \
+	$${PYTHON:-python3} dv/units/penalty/penalty.py --binary $(BUILD_DIR)/penalty/penalty \
+	  --out $(BUILD_DIR)/penalty --jobs $(PENALTY_JOBS) $(PENALTY_ARGS)
 
 # Measure cold start and relock of the chained model in both builds and print the table
 acquisition:
