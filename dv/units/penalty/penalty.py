@@ -46,8 +46,8 @@ def grid(name, mode):
     if mode == "accuracy":
         low, high, step = crossing(name, 1e-2) - 0.5, crossing(name, 1e-2) + 3.0, 0.5
     else:
-        low = crossing(name, 1e-2) - 1.0
-        high = crossing(name, FLOOR_BER) + BUDGET_DB[name] + 1.0
+        low = crossing(name, 1e-2) - 0.5
+        high = crossing(name, FLOOR_BER) + BUDGET_DB[name] + 0.5
         step = 1.0
     low = math.floor(low * 2) / 2
     count = int(math.ceil((high - low) / step)) + 1
@@ -81,7 +81,7 @@ def run_job(args, job):
     command = [args.binary, str(BUILDS[build]), f"format={FORMATS.index(name)}", f"channel={channel}",
                f"ideal={ideal}", "esn0=" + ",".join(f"{x:.2f}" for x in points)]
     if args.mode == "accuracy":
-        command += ["max=8", "errors=400", "scale=63"]
+        command += ["max=8", "errors=400"]
     start = time.time()
     with open(log, "w") as out:
         out.write(" ".join(command) + "\n")

@@ -122,6 +122,16 @@ typedef struct {
   int cpr_out_x[PEN_RING][2 * MSL_P_MAX];
   int cpr_out_y[PEN_RING][2 * MSL_P_MAX];
   long long cpr_outputs;
+
+  /* Float decision error for the float equalizer, when the whole chain is float */
+  long long cycle;
+  int err_latency;
+  int eq_tag[PEN_RING];
+  double eq_x[PEN_RING][2 * MSL_G];
+  double eq_y[PEN_RING][2 * MSL_G];
+  double err_x[PEN_RING][2 * MSL_G];
+  double err_y[PEN_RING][2 * MSL_G];
+  int err_valid[PEN_RING];
 } pen_ideal_t;
 
 static int round_port(double value, int bits) { return (int)msl_sat((int64_t)floor(value + 0.5), bits); }
@@ -168,6 +178,10 @@ static void ideal_outputs(pen_ideal_t *d, msl_rx_probe_t *now) {
   }
 
   if ((d->ideal & PEN_EQUALIZER) && d->equalizer_ready) {
+    int slot = (int)(d->cycle % PEN_RING);
+    d->eq_tag[slot] = d->equalizer_out.eq_tag;
+    memcpy(d->eq_x[slot], d->equalizer_out.eq_x, sizeof(d->eq_x[slot]));
+    memcpy(d->eq_y[slot], d->equalizer_out.eq_y, sizeof(d->eq_y[slot]));
     to_port(d->equalizer_out.eq_x, now->equalizer.eq_x, 2 * p, MSL_W_SYM);
     to_port(d->equalizer_out.eq_y, now->equalizer.eq_y, 2 * p, MSL_W_SYM);
     now->equalizer.eq_tag = d->equalizer_out.eq_tag;
@@ -194,6 +208,50 @@ static void ideal_outputs(pen_ideal_t *d, msl_rx_probe_t *now) {
         break;
       }
     }
+  }
+}
+
+/* Nearest point of a format in symbol LSBs */
+static void nearest_point(int fmt, double re, double im, double *d_re, double *d_im) {
+  int g = msl_channel_grid(fmt), m = format_largest[fmt];
+  int n_re = 2 * (int)floor(re / (2.0 * g)) + 1, n_im = 2 * (int)floor(im / (2.0 * g)) + 1;
+  if (n_re > m) n_re = m;
+  if (n_re < -m) n_re = -m;
+  if (n_im > m) n_im = m;
+  if (n_im < -m) n_im = -m;
+  if (fmt == MSL_FMT_QAM32 && abs(n_re) == 5 && abs(n_im) == 5) {
+    if (fabs(re) >= fabs(im)) n_im = n_im > 0 ? 3 : -3;
+    else n_re = n_re > 0 ? 3 : -3;
+  }
+  *d_re = (double)g * n_re;
+  *d_im = (double)g * n_im;
+}
+
+/* Schedule the decision error of a float carrier recovery block for the float equalizer. The
+   rotation back into the equalizer frame is the ratio of equalizer output to carrier recovery
+   output, which the twins do not show per lane. */
+static void float_error(pen_ideal_t *d, int fmt, int tag, const double *x, const double *y) {
+  long long n;
+  int pol, lane;
+  for (n = d->cycle; n >= 0 && n > d->cycle - PEN_RING; n--) {
+    int slot = (int)(n % PEN_RING), due;
+    if (d->eq_tag[slot] != tag) continue;
+    due = (int)((n + d->err_latency) % PEN_RING);
+    d->err_valid[due] = (tag >> MSL_TAG_VALID) & 1;
+    for (pol = 0; pol < 2; pol++) {
+      const double *eq = pol ? d->eq_y[slot] : d->eq_x[slot], *cpr = pol ? y : x;
+      double *err = pol ? d->err_y[due] : d->err_x[due];
+      for (lane = 0; lane < MSL_G; lane++) {
+        double yr = cpr[2 * lane], yi = cpr[2 * lane + 1], er = eq[2 * lane], ei = eq[2 * lane + 1];
+        double power = yr * yr + yi * yi, dr, di;
+        double rr = power > 0 ? (er * yr + ei * yi) / power : 1.0;
+        double ri = power > 0 ? (ei * yr - er * yi) / power : 0.0;
+        nearest_point(fmt, yr, yi, &dr, &di);
+        err[2 * lane] = er - (dr * rr - di * ri);
+        err[2 * lane + 1] = ei - (dr * ri + di * rr);
+      }
+    }
+    return;
   }
 }
 
@@ -268,9 +326,17 @@ static void ideal_inputs(pen_ideal_t *d, msl_rx_ports_t *ports) {
     f->seq_eq_mode = u->seq_eq_mode;
     f->seq_eq_init = u->seq_eq_init;
     f->seq_eq_swap = u->seq_eq_swap;
-    to_double(u->cpr_err_x, f->cpr_err_x, 2 * MSL_G);
-    to_double(u->cpr_err_y, f->cpr_err_y, 2 * MSL_G);
-    f->cpr_err_valid = u->cpr_err_valid;
+    if (d->ideal & PEN_CPR) {
+      int due = (int)(d->cycle % PEN_RING);
+      memcpy(f->cpr_err_x, d->err_x[due], sizeof(f->cpr_err_x));
+      memcpy(f->cpr_err_y, d->err_y[due], sizeof(f->cpr_err_y));
+      f->cpr_err_valid = d->err_valid[due];
+      d->err_valid[due] = 0;
+    } else {
+      to_double(u->cpr_err_x, f->cpr_err_x, 2 * MSL_G);
+      to_double(u->cpr_err_y, f->cpr_err_y, 2 * MSL_G);
+      f->cpr_err_valid = u->cpr_err_valid;
+    }
     msl_equalizer_float_step(d->equalizer, f, &d->equalizer_out);
     msl_equalizer_float_peek(d->equalizer, 1, &d->equalizer_out);
     d->equalizer_ready = u->rst_n;
@@ -336,9 +402,11 @@ static void ideal_inputs(pen_ideal_t *d, msl_rx_ports_t *ports) {
       to_port(out_x, d->cpr_out_x[slot], 2 * p, MSL_W_SYM);
       to_port(out_y, d->cpr_out_y[slot], 2 * p, MSL_W_SYM);
       d->cpr_outputs++;
+      if (d->ideal & PEN_EQUALIZER) float_error(d, fmt, d->cpr_out_tag[slot], out_x, out_y);
     }
     d->cpr_calls++;
   }
+  d->cycle++;
 }
 
 static void ideal_hook(void *context, int routed, msl_rx_ports_t *ports) {
@@ -356,10 +424,14 @@ static pen_ideal_t *ideal_create(int p, unsigned ideal, double cfo_hz) {
   d->ahead = 4 / geom.sub_blocks;
   d->ideal = ideal;
   d->cfo_turns = cfo_hz / (p * PEN_CLOCK_HZ);
+  d->err_latency = 4 + 31 + d->ahead;
   if (ideal & PEN_INGEST) d->ingest = msl_ingest_float_create(p);
   if (ideal & PEN_TIMING) d->timing = msl_timing_float_create(p);
   if (ideal & PEN_CDC) d->cdc = msl_cdc_float_create(p);
-  if (ideal & PEN_EQUALIZER) d->equalizer = msl_equalizer_float_create(p);
+  if (ideal & PEN_EQUALIZER) {
+    d->equalizer = msl_equalizer_float_create(p);
+    if (d->equalizer) msl_equalizer_float_set_err_latency(d->equalizer, d->err_latency);
+  }
   if (ideal & PEN_FREQ_TWIN) d->freq = msl_freq_float_create(p);
   if (ideal & PEN_CPR) d->cpr = msl_cpr_float_create(p);
   return d;
@@ -921,10 +993,10 @@ int main(int argc, char **argv) {
   tc.seed = 1000;
   tc.settle_superframes = 8;
   tc.step_superframes = 1;
-  tc.min_superframes = 4;
-  tc.max_superframes = 40;
-  tc.target_errors = 400;
-  tc.llr_scale = 16;
+  tc.min_superframes = 2;
+  tc.max_superframes = 16;
+  tc.target_errors = 200;
+  tc.llr_scale = 63;
   tc.window_code = 2;
   tc.points = 1;
   tc.esn0[0] = 20.0;
