@@ -122,6 +122,11 @@ def at_target(rows, key, target):
     return cross(mid, target), cross(low, target), cross(high, target)
 
 
+def theory_at(name, rows, target):
+    """Theory sampled at the measured points and interpolated alike, so the grid's bias cancels."""
+    return cross([(r["esn0"], ber(name, r["esn0"])) for r in rows], target)
+
+
 def floor_check(rows):
     """The BER must keep falling until a point is below 1e-5 with 95% confidence."""
     ordered = sorted((r for r in rows if r["bits"]), key=lambda r: r["esn0"])
@@ -177,18 +182,18 @@ def report(args, results):
                       f"{fmt(fixed_low - float_high)} to {fmt(fixed_high - float_low)} | {verdict} |")
         return failures
 
-    print("\n| Build | Format | Channel | Ideal stage | Penalty at 1e-2 (dB) | Penalty at 1e-3 (dB) | "
-          "95% interval at 1e-3 | Budget |")
-    print("|---|---|---|---|---|---|---|---|")
+    print("\n| Build | Format | Channel | Ideal stage | Penalty at 1e-2 (dB) | 95% interval | "
+          "Penalty at 1e-3 (dB) | 95% interval | Budget |")
+    print("|---|---|---|---|---|---|---|---|---|")
     for (build, name, channel, ideal), rows in sorted(table.items(), key=lambda kv: (
             kv[0][0], FORMATS.index(kv[0][1]), kv[0][2], (["none"] + STAGES).index(kv[0][3]))):
         keys = [("errors", ideal)]
         if ideal == "none":
             keys.append(("ideal_errors", "demap"))
         for key, label in keys:
-            at2 = at_target(rows, key, 1e-2)[0] - crossing(name, 1e-2)
+            at2, low2, high2 = at_target(rows, key, 1e-2)
             at3, low3, high3 = at_target(rows, key, 1e-3)
-            theory3 = crossing(name, 1e-3)
+            theory2, theory3 = theory_at(name, rows, 1e-2), theory_at(name, rows, 1e-3)
             budget = ""
             if channel == "phase" and label == "none":
                 ok = not math.isnan(at3) and at3 - theory3 <= BUDGET_DB[name]
@@ -196,7 +201,8 @@ def report(args, results):
                 failures += (not ok) + (not floor_ok)
                 budget = (f"{'pass' if ok else 'FAIL'} ({BUDGET_DB[name]:.1f} dB), "
                           f"floor {'pass' if floor_ok else 'FAIL'}: {why}")
-            print(f"| {build} | {name} | {channel} | {label} | {fmt(at2)} | {fmt(at3 - theory3)} | "
+            print(f"| {build} | {name} | {channel} | {label} | {fmt(at2 - theory2)} | "
+                  f"{fmt(low2 - theory2)} to {fmt(high2 - theory2)} | {fmt(at3 - theory3)} | "
                   f"{fmt(low3 - theory3)} to {fmt(high3 - theory3)} | {budget} |")
     return failures
 
