@@ -80,8 +80,9 @@ def run_job(args, job):
     log = os.path.join(args.out, f"{args.mode}_{build}_{name}_{channel}_{ideal}.log")
     if args.keep and os.path.exists(log):
         with open(log) as old:
-            if "TEST PASSED" in old.read():
-                return job, log, 0, 0.0
+            text = old.read()
+            if "TEST PASSED" in text or "TEST FAILED" in text:
+                return job, log, int("TEST FAILED" in text), 0.0
     command = [args.binary, str(BUILDS[build]), f"format={FORMATS.index(name)}", f"channel={channel}",
                f"ideal={ideal}", "esn0=" + ",".join(f"{x:.2f}" for x in points)]
     if args.mode == "accuracy":
@@ -222,7 +223,7 @@ def main():
     parser.add_argument("--channels", nargs="*", default=["awgn", "phase", "accept"])
     parser.add_argument("--stages", nargs="*", default=STAGES)
     parser.add_argument("--report-only", action="store_true")
-    parser.add_argument("--keep", action="store_true", help="keep the passing curves of an earlier run")
+    parser.add_argument("--keep", action="store_true", help="keep the finished curves of an earlier run")
     args = parser.parse_args()
     if args.mode == "accuracy":
         args.channels = ["accept"]
