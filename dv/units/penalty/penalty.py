@@ -87,6 +87,8 @@ def run_job(args, job):
                f"ideal={ideal}", "esn0=" + ",".join(f"{x:.2f}" for x in points)]
     if args.mode == "accuracy":
         command += ["max=8", "errors=400"]
+    elif channel == "phase":
+        command += ["max=48"]
     start = time.time()
     with open(log, "w") as out:
         out.write(" ".join(command) + "\n")
