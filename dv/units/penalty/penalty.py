@@ -151,8 +151,8 @@ def floor_check(rows):
     return False, f"{r['errors']} errors in {r['bits']} bits at {r['esn0']:.2f} dB, not shown below {FLOOR_BER:g}"
 
 
-def fmt(x):
-    return "-" if math.isnan(x) else f"{x:.2f}"
+def fmt(x, missing="-"):
+    return missing if math.isnan(x) else f"{x:.2f}"
 
 
 def report(args, results):
@@ -194,6 +194,7 @@ def report(args, results):
     print("|---|---|---|---|---|---|---|---|---|")
     for (build, name, channel, ideal), rows in sorted(table.items(), key=lambda kv: (
             kv[0][0], FORMATS.index(kv[0][1]), kv[0][2], (["none"] + STAGES).index(kv[0][3]))):
+        missing = "no lock" if not rows else "not reached"
         keys = [("errors", ideal)]
         if ideal == "none":
             keys.append(("ideal_errors", "demap"))
@@ -208,8 +209,8 @@ def report(args, results):
                 failures += (not ok) + (not floor_ok)
                 budget = (f"{'pass' if ok else 'FAIL'} ({BUDGET_DB[name]:.1f} dB), "
                           f"floor {'pass' if floor_ok else 'FAIL'}: {why}")
-            print(f"| {build} | {name} | {channel} | {label} | {fmt(at2 - theory2)} | "
-                  f"{fmt(low2 - theory2)} to {fmt(high2 - theory2)} | {fmt(at3 - theory3)} | "
+            print(f"| {build} | {name} | {channel} | {label} | {fmt(at2 - theory2, missing)} | "
+                  f"{fmt(low2 - theory2)} to {fmt(high2 - theory2)} | {fmt(at3 - theory3, missing)} | "
                   f"{fmt(low3 - theory3)} to {fmt(high3 - theory3)} | {budget} |")
     return failures
 
