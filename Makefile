@@ -77,6 +77,10 @@ accuracy:
 	done; rc=0; for p in $$pids; do wait $$p || rc=1; done; \
 	cat $(BUILD_DIR)/accuracy/p128.log $(BUILD_DIR)/accuracy/p64.log >$(BUILD_DIR)/accuracy/sweep.log; \
 	$${PYTHON:-python3} dv/units/model_rx/ber_theory.py --log $(BUILD_DIR)/accuracy/sweep.log || rc=1; \
+	echo "whole chain from the ADC against its floating-point twin, $(PENALTY_JOBS) curves at a time"; \
+	$(PENALTY_BUILD) -o $(BUILD_DIR)/accuracy/penalty && \
+	$${PYTHON:-python3} dv/units/penalty/penalty.py --mode accuracy --binary $(BUILD_DIR)/accuracy/penalty \
+	  --out $(BUILD_DIR)/accuracy/chain --jobs $(PENALTY_JOBS) || rc=1; \
 	exit $$rc
 
 # Measure the penalty of the chained receiver model against AWGN theory, one ideal stage at a time
