@@ -503,6 +503,465 @@ than three standard deviations below theory at a point where theory is above
 1e-4. The floating-point chain is expected above theory, because it carries
 phase noise and a finite equalizer.
 
+``make accuracy`` also measures the whole chain from the ADC. The penalty
+harness runs the chained model once as it is and once with every unit
+replaced by its stand-in (the frequency unit by its floating-point twin, and
+the equalizer driven by a floating-point decision error), each with its own
+cold start on the acceptance channel of the penalty table and the same channel
+seed. The Es/N0 points run 0.5 dB apart from 0.5 dB below to 3.0 dB above the
+theoretical Es/N0 at BER 1e-2, each scored until 400 errors or 8 superframes.
+The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
+
+.. list-table:: Whole chain from the ADC against its floating-point twin, same tree
+   :header-rows: 1
+
+   * - Build
+     - Format
+     - Fixed at 1e-2 (dB)
+     - Float at 1e-2 (dB)
+     - Penalty (dB)
+     - 95% interval
+     - Verdict (limit 0.3)
+   * - large
+     - QPSK
+     - 7.63
+     - 7.44
+     - 0.19
+     - -0.01 to 0.37
+     - pass
+   * - large
+     - 16QAM
+     - not reached
+     - not reached
+     - -
+     - -
+     - FAIL
+   * - large
+     - 32QAM
+     - no lock
+     - no lock
+     - -
+     - -
+     - FAIL
+   * - large
+     - 64QAM
+     - no lock
+     - no lock
+     - -
+     - -
+     - FAIL
+   * - small
+     - QPSK
+     - 7.87
+     - 7.47
+     - 0.39
+     - 0.15 to 0.56
+     - FAIL
+   * - small
+     - 16QAM
+     - not reached (BER 1.2e-2 at 17 dB)
+     - 14.70
+     - over 2.3
+     - -
+     - FAIL
+   * - small
+     - 32QAM
+     - no lock
+     - no lock
+     - -
+     - -
+     - FAIL
+
+Implementation penalty
+----------------------
+
+The penalty of the chained receiver model (``dv/model/msl_model_rx.c``),
+from the ADC codes to the LLR signs, is measured against the AWGN theory of
+``dv/units/model_rx/ber_theory.py``. You run it with ``make penalty``. The
+harness ``dv/units/penalty/test_penalty.c`` measures one curve per run and
+``dv/units/penalty/penalty.py`` runs the curves, ``PENALTY_JOBS`` at a time
+(3 by default), and prints the tables. ``PENALTY_ARGS`` passes a selection,
+for example ``PENALTY_ARGS="--builds small --formats 16QAM --channels awgn"``.
+
+Each curve starts with a cold start through the sequencer at its highest
+Es/N0, with the register settings of the acquisition harness and an LLR scale
+of 63 for every format. Scoring starts 8 superframes after the first valid
+LLR. The Es/N0 of the channel generator then steps down 1 dB at a time, and
+each point is scored after one more superframe. A point is scored over whole
+superframes until 200 bit errors, with at least 2 and at most 16 superframes.
+A loss of lock during a point is counted and printed, and the point continues
+after the relock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Impairments
+   * - ``awgn``
+     - AWGN alone
+   * - ``phase``
+     - AWGN and Wiener phase noise of 200 kHz combined linewidth
+   * - ``accept``
+     - as ``phase``, with dispersion at the full span, polarization rotation
+       of 0.6 rad with a 1.1 rad phase, the skews of the acquisition table,
+       +20 ppm clock offset and +1 GHz carrier offset
+
+The Es/N0 points run from 0.5 dB below the theoretical Es/N0 at BER 1e-2 to
+0.5 dB above the budget plus the theoretical Es/N0 at BER 1e-5. The Es/N0 at
+a target BER is interpolated linearly in log BER between the two points that
+bracket it, and the theory is sampled at the same points and interpolated the
+same way, so the penalty carries no bias from the 1 dB grid. Each BER has a
+95% Wilson interval, and the interval of a penalty is spanned by the
+crossings of the two bounds. Bit errors come in bursts, so the true spread is
+wider than the binomial interval.
+
+One stage at a time can be replaced by a stand-in through the hook of the
+chained model (``msl_rx_set_hook``). A stand-in sees the same unit inputs as
+the unit it replaces and its outputs are rounded half up and saturated to the
+unit's port widths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Stand-in
+   * - Ingest
+     - ``msl_ingest_float``. The ADC codes are still quantized by the channel
+       generator.
+   * - Timing
+     - ``msl_timing_float``, the same loop without rounding
+   * - Dispersion
+     - ``msl_cdc_float``, including its timing detector
+   * - Equalizer
+     - ``msl_equalizer_float`` with the decision error of the fixed CPR
+   * - Frequency
+     - Genie that derotates by the carrier offset of the channel
+   * - Carrier recovery
+     - ``msl_cpr_float`` on the data path. The decision error sent to the
+       equalizer stays that of the fixed unit.
+   * - Demapper
+     - Nearest-point decision on the frame output, which is the sign of a
+       max-log LLR, scored in the same run as the fixed LLRs
+
+The budget of the specification applies on the ``phase`` channel without any
+stand-in. ``make penalty`` fails when a format misses it at BER 1e-3, and when
+its BER stops falling before a point whose upper 95% bound is below 1e-5.
+The ``awgn`` and ``accept`` channels are measured and reported with every
+stand-in, but are not held against the budget.
+
+Results
+^^^^^^^
+
+The table below comes from one ``make penalty`` run of 105 curves (about 62
+minutes at 3 jobs on a loaded 8-core machine) on the tree before three fixes
+that it led to: the Gram-Schmidt steps of the ingest are now rounded half up,
+the frequency unit tracks on pilot pairs inside a block with a pull-in gain,
+and the 32QAM inner ring of the carrier recovery is lifted by three bits. It
+attributes the floor of that tree. "floor" means that the curve crosses 1e-2
+but not 1e-3, "not reached" that the receiver locks but never reaches 1e-2,
+and "no lock" that no valid LLR came within 3,000,000 symbols. The 95%
+intervals are about 0.10 dB at 1e-2 and 0.13 dB at 1e-3, and the same curve
+run twice differed by up to 0.3 dB, because bit errors come in bursts.
+
+.. list-table:: Penalty in dB at BER 1e-3 (at 1e-2 in parentheses), before the Gram-Schmidt, frequency and 32QAM scaling changes
+   :header-rows: 1
+
+   * - Build
+     - Format
+     - Channel
+     - As is
+     - Demapper
+     - Ingest
+     - Timing
+     - Dispersion
+     - Equalizer
+     - Frequency
+     - CPR
+   * - large
+     - QPSK
+     - awgn
+     - 0.62 (0.03)
+     - 0.61 (0.03)
+     - 0.13 (-0.03)
+     - 0.62 (0.01)
+     - 0.64 (0.03)
+     - 0.60 (0.03)
+     - 0.58 (-0.03)
+     - 0.64 (0.01)
+   * - large
+     - QPSK
+     - phase
+     - 0.66 (-0.05)
+     - 0.61 (-0.06)
+     -  
+     -  
+     -  
+     -  
+     -  
+     -  
+   * - large
+     - QPSK
+     - accept
+     - 0.63 (0.06)
+     - 0.65 (0.09)
+     - 0.11 (-0.21)
+     - 0.64 (0.10)
+     - 0.62 (0.06)
+     - 0.65 (0.11)
+     - 0.64 (0.06)
+     - 0.64 (0.06)
+   * - large
+     - 16QAM
+     - awgn
+     - floor (2.69)
+     - floor (3.05)
+     - 0.38 (-0.03)
+     - floor (2.76)
+     - floor (2.73)
+     - floor (2.69)
+     - floor (2.26)
+     - floor (2.68)
+   * - large
+     - 16QAM
+     - phase
+     - floor (3.18)
+     - floor (3.46)
+     -  
+     -  
+     -  
+     -  
+     -  
+     -  
+   * - large
+     - 16QAM
+     - accept
+     - not reached
+     - not reached
+     - 0.93 (0.15)
+     - not reached
+     - not reached
+     - not reached
+     - 3.91 (1.61)
+     - not reached
+   * - large
+     - 32QAM
+     - awgn
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - not reached
+     - no lock
+   * - large
+     - 32QAM
+     - phase
+     - no lock
+     - no lock
+     -  
+     -  
+     -  
+     -  
+     -  
+     -  
+   * - large
+     - 32QAM
+     - accept
+     - no lock
+     - no lock
+     - no lock
+     - not reached
+     - no lock
+     - no lock
+     - not reached
+     - no lock
+   * - large
+     - 64QAM
+     - awgn
+     - not reached
+     - not reached
+     - no lock
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+   * - large
+     - 64QAM
+     - phase
+     - not reached
+     - not reached
+     -  
+     -  
+     -  
+     -  
+     -  
+     -  
+   * - large
+     - 64QAM
+     - accept
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - not reached
+     - no lock
+   * - small
+     - QPSK
+     - awgn
+     - 0.91 (0.78)
+     - 0.91 (0.77)
+     - 0.28 (0.19)
+     - 0.91 (0.79)
+     - 0.92 (0.70)
+     - 0.93 (0.80)
+     - 0.81 (0.61)
+     - 0.90 (0.76)
+   * - small
+     - QPSK
+     - phase
+     - 0.89 (0.53)
+     - 0.86 (0.52)
+     -  
+     -  
+     -  
+     -  
+     -  
+     -  
+   * - small
+     - QPSK
+     - accept
+     - 0.94 (0.69)
+     - 0.86 (0.70)
+     - 0.27 (0.28)
+     - 0.93 (0.68)
+     - 0.89 (0.68)
+     - 0.90 (0.68)
+     - 0.92 (0.70)
+     - 0.91 (0.67)
+   * - small
+     - 16QAM
+     - awgn
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 4.25 (2.45)
+     - not reached
+   * - small
+     - 16QAM
+     - phase
+     - not reached
+     - not reached
+     -  
+     -  
+     -  
+     -  
+     -  
+     -  
+   * - small
+     - 16QAM
+     - accept
+     - not reached
+     - not reached
+     - floor (3.42)
+     - not reached
+     - not reached
+     - not reached
+     - floor (2.30)
+     - not reached
+   * - small
+     - 32QAM
+     - awgn
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - not reached
+     - no lock
+   * - small
+     - 32QAM
+     - phase
+     - no lock
+     - no lock
+     -  
+     -  
+     -  
+     -  
+     -  
+     -  
+   * - small
+     - 32QAM
+     - accept
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - no lock
+     - not reached
+     - no lock
+
+.. list-table:: Budget checks on the phase channel, same run
+   :header-rows: 1
+
+   * - Build
+     - Format
+     - At 1e-3
+     - Budget
+     - No floor to 1e-5
+   * - large
+     - QPSK
+     - 0.66 (0.48 to 0.79)
+     - pass
+     - pass, 1 error in 1,507,344 bits at 14.5 dB
+   * - large
+     - 16QAM
+     - not reached (3.18 at 1e-2)
+     - FAIL
+     - FAIL, BER 5.3e-3 at 21 dB
+   * - large
+     - 32QAM
+     - no lock
+     - FAIL
+     - FAIL
+   * - large
+     - 64QAM
+     - not reached
+     - FAIL
+     - FAIL, BER 0.15
+   * - small
+     - QPSK
+     - 0.89 (0.78 to 1.00)
+     - pass
+     - pass, 5 errors in 1,494,944 bits at 14.5 dB
+   * - small
+     - 16QAM
+     - not reached
+     - FAIL
+     - FAIL, BER 7.0e-2 at 16 dB
+   * - small
+     - 32QAM
+     - no lock
+     - FAIL
+     - FAIL
+
+The ingest stand-in alone removed the 16QAM floor of the large build (0.38 dB
+at 1e-3 on AWGN) and most of the QPSK penalty (0.62 to 0.13 dB large, 0.91 to
+0.28 dB small). Its cause was the truncated Gram-Schmidt step, which left an
+I-Q correlation of 0.21 and a Q gain of 0.87 at the ingest output. The
+frequency genie was the only stand-in under which 32QAM locked. The timing
+loop and the dispersion unit showed no share. 64QAM did not converge even with
+every floating-point stand-in and the frequency genie (equalizer-output MER
+11 dB), which points at the equalizer's acquisition of 64QAM.
+
 Acquisition
 -----------
 
