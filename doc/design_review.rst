@@ -131,3 +131,80 @@ kept for later changes to the architecture.
      - The superframe counter and commit number are 32 bits and a commit is
        accepted only for 1 to 2^31 - 1 superframes ahead.
      - ``ctrl_commit`` (a commit 5 superframes late and one 2^31 ahead are both refused)
+
+Carrier frequency ownership
+---------------------------
+
+The frequency unit now owns the carrier frequency. Its tracking detector uses
+only pilot pairs inside one block, where both pilots were filtered by the same
+taps, and its loop has a pull-in gain for the first eight updates and a hold
+gain after them. The equalizer's decision-directed update carries a phase pin
+that holds the common tap phase at a quarter-turn point. This change was
+reviewed in the same way as the plan, by a reviewer who had only the
+requirements and the changed design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 35 27
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A carrier drift of 1e12 Hz/s leaves a lag of 291 units (2^-24 turn
+       per symbol) large and 583 small, over the 256-unit residual bound.
+       The pilots still line up, so no loss of lock ends the penalty.
+     - medium
+     - Open. The specification states the drift followed within the bound
+       (8.8e11 Hz/s large, 4.4e11 Hz/s small) and the lag at 1e12 Hz/s. A
+       drift integrator in the loop filter would remove the lag.
+     - ``make acquisition`` (drift case of the ``loops`` scenario), ``top_loops_converge_*``
+   * - One corrupted estimate, such as pilots during an ADC saturation burst
+       weighted by the fourth power, moves the word by up to 8,192 units at
+       the hold gain and takes about 19 updates to recover.
+     - medium
+     - Open. A clip of the hold-phase reading is the proposed fix.
+     - not yet covered
+   * - The 34-cycle delay from the derotator to the loop filter leaves about
+       half of each 64-block window on the old word, so eight pull-in updates
+       from the range edge leave 180 to 220 units rather than 255.
+     - medium
+     - The latency and the residual it leaves are stated in the frequency
+       unit's specification. The measured pull-in reached 256 units within
+       1 to 5 superframes.
+     - ``freq_steps_*``, ``make acquisition``
+   * - A window derotated before the coarse word took effect is counted as
+       the first pull-in update, worst case 334 units after eight updates.
+     - low
+     - None. The coarse word has settled for many windows before TRACK in
+       every sequencer path.
+     - ``make acquisition``
+   * - The hold noise exceeds 256 units at the lowest Es/N0 of QPSK and
+       16QAM, and in the small build at 22.5 dB (198 to 447 units rms).
+     - low
+     - The bound is stated at the 64QAM reference point, which binds only the
+       large build. A tapered pull-in gain is a possible refinement.
+     - ``make acquisition``
+   * - A switch from HOLD back to TRACK while locked restarts the pull-in.
+     - low
+     - None. The sequencer passes through HOLD only on a relock through the
+       frame step, where a new pull-in is wanted.
+     - ``ctrl_cold``
+   * - The pin holds the sum of the two row phases, so a phase bias on one
+       polarization only turns the rows apart at half its size.
+     - low
+     - Open, listed in the known issues.
+     - not yet covered
+   * - The determinant sign stage of the pin adds 34-bit words, over one
+       32-bit add per stage.
+     - low
+     - Each centre-tap product drops its two low bits, so every add of the
+       turn stages is at most 32 bits.
+     - ``eq_pin_*``, ``eq_random_*``
+   * - At P = 32 the only pilot pair crosses the block boundary and sees the
+       tap updates.
+     - low
+     - The sequencer's TRACK step runs the equalizer in decision-directed
+       mode, so the pin holds the taps during the pull-in. The boundary pair
+       sees the pin's dither as noise, which the specification states.
+     - ``freq_steps_p32``, ``top_taps_p32``
