@@ -79,24 +79,26 @@ make lint elab formal test mutants
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the large and small builds |
 | `make elab` | Yosys reads each build, rejects latches and runs `check -assert` |
 | `make formal` | SymbiYosys proofs of the sequencer and the commit registers |
-| `make test` | Every test of `dv/tests.list`, both full-width builds included |
-| `make sim TEST="name ..."` | The named tests |
-| `make regress [TEST="name ..."]` | The long top-level runs of `dv/long_tests.list` outside CI: acquisition at every offset and clock case, relocks and closed loops at full width, and the reconfiguration cases that move residual dispersion |
+| `make test` | The CI tier, `dv/tests.list`: every unit testbench at least once (the FFT, dispersion, Godard detector and demapper testbenches in the large build), both full-width end-to-end runs, the large-build reset and backpressure tests, one case of every top-level flow in its smallest build, and every test that a mutant names |
+| `make regress` | Every test of `dv/tests.list` and `dv/long_tests.list` in one run |
+| `make sim TEST="name ..."` | The named tests, from either list |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy, with the passing runs of `make test` as baselines when both run in one command |
-| `make accuracy` | The fixed-point receiver model against its floating-point twin, both builds, with SciPy's erfc theory |
-| `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds |
+| `make accuracy` | The fixed-point receiver model against its floating-point twin, both builds, from the equalizer input and as the whole chain from the ADC, with SciPy's erfc theory |
+| `make penalty` | The penalty of the whole receiver model against AWGN theory at BER 1e-3 and 1e-2, every format of each build, with one stage at a time made ideal |
+| `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds, with the spread over channel draws (`DRAWS`, 8 by default) and the interpolator against an ideal fractional delay |
 | `make synth` | Yosys synthesis of every unique module onto ASAP7 and OpenSTA timing at 480 MHz |
 
 The testbenches are SystemVerilog run by Verilator, and the expected values
 come from the bit-exact C model in `dv/model/` over DPI. The channel generator
 is in `dv/channel/`. Verilator compiles the repeated modules once each as
-hierarchical blocks (`dv/verilator/hier.vlt`), so the full-width builds are
-simulated without RTL changes. One clean `.ci/run` of the whole test command
+hierarchical blocks (`dv/verilator/hier.vlt`), and the FFT cores of each build
+once per run as two Verilator libraries that every testbench holding the FFT
+links, so the full-width builds are simulated without RTL changes. One clean `.ci/run` of the whole test command
 took 3,304 s on 8 otherwise idle cores: 430 s for the package install, lint,
 elaboration and formal, 2,421 s for the 154 tests of `make test` and 453 s for
 `make mutants`.
 `.ci/run` installs the Debian packages it needs
-(`time`, `ccache`, `python3-numpy`, `python3-scipy`) and runs the test command
+(`time`, `ccache`, `git`, `bsdextrautils`, `python3-numpy`, `python3-scipy`) and runs the test command
 with the system Python, which has SciPy. Verilator 5.052, slang, Yosys with
 `read_slang` and SymbiYosys are expected on the path.
 
