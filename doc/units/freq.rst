@@ -43,7 +43,7 @@ Ports
    * - ``reg_stg_cfg``
      - in
      - 744
-     - Staging settings. Only ``KC``, ``KP`` and ``KI`` are used.
+     - Staging settings. Only ``FMT``, ``KC``, ``KP`` and ``KI`` are used.
    * - ``seq_frq_mode``
      - in
      - 2
@@ -158,7 +158,31 @@ Then, in cycle c + 16:
 
 * COARSE: F and the integral word Fi are both set to 16ψ.
 * TRACK: with r = ψ >> 1, Fi becomes sat(Fi + (r >> KP)) for the first 8
-  results taken since TRACK was entered, and sat(Fi + (r >> KI)) after them.
+  results taken since TRACK was entered, and sat(Fi + (clip(r) >> KI)) after
+  them.
+
+The clip limits r to the range -B to B - 1, where the bound B depends on the
+format (``FMT``) as shown below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Format
+     - B (units of F)
+     - Largest step of Fi in hold
+   * - QPSK
+     - 65,536 (no clip)
+     - 8,192 at KI = 3
+   * - 16QAM
+     - 16,384
+     - 2,048 at KI = 3
+   * - 32QAM
+     - 8,192
+     - 1,024 at KI = 3
+   * - 64QAM
+     - 4,096
+     - 512 at KI = 3
 
 A 4-bit count of the TRACK results taken saturates at 8 and is cleared in
 every cycle in which mode(c) is not TRACK. In every cycle c in which mode(c)
@@ -173,10 +197,10 @@ the offset at each update, and the hold gain 2^-KI then sets the noise and the
 drift lag. KC sets how many blocks are averaged per update in both modes. The
 blind estimate of a 16QAM or denser signal carries much more self-noise than
 QPSK, so you should use a larger KC while such a format is acquired.
-The gains are loaded from ``reg_stg_cfg`` in the cycle a block with
-TAG_COMMIT is on the input. The accumulator and the loop filter use the loaded
-values from the next cycle on, because the estimator sums of that block reach
-them later than that in any case.
+The gains and the format are loaded from ``reg_stg_cfg`` in the cycle a block
+with TAG_COMMIT is on the input. The accumulator and the loop filter use the
+loaded values from the next cycle on, because the estimator sums of that block
+reach them later than that in any case.
 
 Tracking performance
 --------------------
@@ -217,6 +241,35 @@ approaches half its range, which takes a drift near 5e13 Hz/s (small) or
 1e14 Hz/s (large). The phase recovery then fails, the frame unit misses sync
 words and the sequencer relocks through the coarse estimator. The word is
 clamped and is never driven by a turn of the taps, so it cannot run away.
+
+Outlier clip
+------------
+
+The fourth-power detector weights every pair by the eighth power of its
+magnitude. A few corrupted blocks (for example an ADC saturation burst during a
+bank swap) can therefore dominate a window and give an arbitrary r anywhere in
+the detector range. Without the clip, one such result would move the word by
+up to 8,192 units at KI = 3, and the loop would take more than 20 updates to
+come back within the bound.
+
+The bound of each format is set well above the noise of a healthy estimate at
+the lowest Es/N0 at which the format is used, taken as 7.3, 13.2, 16.3 and
+18.5 dB for QPSK, 16QAM, 32QAM and 64QAM (at or below a BER of 1e-2). The
+small build is taken for the formats it carries because its noise is the
+larger. Calculated with KC = 6 for pilots at the mean symbol energy, AWGN and a
+200 kHz linewidth, the rms of r is then 10,200 units for QPSK (small), 2,200
+for 16QAM (small), 1,340 for 32QAM (small) and 570 for 64QAM (large). Every
+bound is therefore more than 6 times the rms. QPSK is not clipped, because at
+7.3 dB its healthy estimates in the small build spread over the whole
+detector range.
+
+The clip also limits how fast the word can follow a drift. The loop follows a
+drift as long as its lag stays below B, which with KC = 6 and KI = 3 holds up
+to 1.4e13 Hz/s for 64QAM and for 32QAM in the small build, and at least
+2.8e13 Hz/s for the other formats. That is more than ten times the drift of
+1e12 Hz/s named above, where the lag is at most 582 units. Beyond that the lag
+grows until the estimator loses the offset, and the sequencer relocks as
+described above.
 
 CORDIC
 ------

@@ -7,6 +7,7 @@
 
 #define FRQF_TURN (2.0 * 3.14159265358979323846)
 #define FRQF_PULL_UPDATES 8
+#define FRQF_WORD_UNIT (1.0 / 16777216.0)
 
 struct msl_freq_float {
   msl_geom_t geom;
@@ -14,6 +15,7 @@ struct msl_freq_float {
   double word;
   double integral;
   int track_updates;
+  int format;
   double acc_re;
   double acc_im;
   int count;
@@ -32,6 +34,9 @@ msl_freq_float_t *msl_freq_float_create(int p) {
 }
 
 void msl_freq_float_destroy(msl_freq_float_t *model) { free(model); }
+
+/* Select the format whose bound clips the hold residual, QPSK until called */
+void msl_freq_float_format(msl_freq_float_t *model, int format) { model->format = format; }
 
 /* Fourth power of the later symbol times the conjugate fourth power of the earlier one */
 static void frqf_pair(double u1, double v1, double u0, double v0, double *re, double *im) {
@@ -110,6 +115,10 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
       } else {
         double residual = angle / 128.0;
         int shift = model->track_updates < FRQF_PULL_UPDATES ? kp : ki;
+        if (model->track_updates >= FRQF_PULL_UPDATES && model->format != MSL_FMT_QPSK) {
+          double bound = ldexp(FRQF_WORD_UNIT, 15 - model->format);
+          residual = fmin(fmax(residual, -bound), bound);
+        }
         model->integral += ldexp(residual, -shift);
         model->word = model->integral;
         if (model->track_updates < FRQF_PULL_UPDATES) model->track_updates++;

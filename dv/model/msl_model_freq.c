@@ -15,6 +15,7 @@
 #define FRQ_WORD_MAX ((1 << 21) - 1)
 #define FRQ_WORD_MIN (-(1 << 21))
 #define FRQ_PULL_UPDATES 8
+#define FRQ_RESIDUAL_RANGE (1 << 16)
 
 typedef struct {
   int64_t x;
@@ -44,6 +45,7 @@ struct msl_freq_model {
   int kc;
   int kp;
   int ki;
+  int fmt;
   int prev_out_pilot[2][2];
   int prev_out_ok;
   frq_sum_t coarse_line[FRQ_COARSE_DELAY];
@@ -158,6 +160,14 @@ static int clamp_word(int64_t value) {
   return (int)value;
 }
 
+/* Clip a hold residual to the bound of its format */
+static int clip_residual(int r, int fmt) {
+  int bound = fmt == MSL_FMT_QPSK ? FRQ_RESIDUAL_RANGE : 1 << (15 - fmt);
+  if (r > bound - 1) return bound - 1;
+  if (r < -bound) return -bound;
+  return r;
+}
+
 void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_out_t *out) {
   int p = model->geom.p;
   int subs = model->geom.sub_blocks;
@@ -267,6 +277,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     } else {
       int r = result.angle >> 1;
       int shift = model->track_updates < FRQ_PULL_UPDATES ? model->kp : model->ki;
+      if (model->track_updates >= FRQ_PULL_UPDATES) r = clip_residual(r, model->fmt);
       integral_next = clamp_word((int64_t)model->word_integral + (r >> shift));
       if (updates_next < FRQ_PULL_UPDATES) updates_next++;
     }
@@ -288,6 +299,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     model->kc = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FRQ_KC_LSB, MSL_W_GAIN);
     model->kp = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FRQ_KP_LSB, MSL_W_GAIN);
     model->ki = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FRQ_KI_LSB, MSL_W_GAIN);
+    model->fmt = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FMT_LSB, 2);
   }
 
   /* Output pipeline */

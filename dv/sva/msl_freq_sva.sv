@@ -10,7 +10,9 @@ module msl_freq_sva (
     input logic [23:0] frq_word_applied,
     input logic [23:0] frq_theta,
     input logic [23:0] frq_integral,
-    input logic [3:0] frq_pull_count
+    input logic [3:0] frq_pull_count,
+    input logic [1:0] frq_format,
+    input logic [16:0] frq_loop_error
 );
 
   // Hold every check until a reset has been seen, because flops start random
@@ -74,6 +76,19 @@ module msl_freq_sva (
   assert property (@(posedge clk) disable iff (checks_off)
       frq_mode != FRQ_MODE_TRACK |=> frq_pull_count == 4'd0);
 
+  // Hold residuals stay inside the bound of their format
+  function automatic int residual_bound(input logic [1:0] format);
+    return format == FMT_QPSK ? 65536 : 32768 >> format;
+  endfunction
+
+  int bound;
+  assign bound = residual_bound(frq_format);
+  wire signed [16:0] loop_error = frq_loop_error;
+  wire hold_inside = loop_error >= -bound && loop_error < bound;
+
+  a_hold_clip :
+  assert property (@(posedge clk) disable iff (checks_off) frq_pull_count == 4'd8 |-> hold_inside);
+
 endmodule
 
 bind msl_freq msl_freq_sva u_msl_freq_sva (
@@ -86,5 +101,7 @@ bind msl_freq msl_freq_sva u_msl_freq_sva (
     .frq_word_applied(frq_word_applied),
     .frq_theta       (frq_theta),
     .frq_integral    (frq_integral),
-    .frq_pull_count  (frq_pull_count)
+    .frq_pull_count  (frq_pull_count),
+    .frq_format      (frq_format),
+    .frq_loop_error  (frq_loop_error)
 );

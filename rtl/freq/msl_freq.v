@@ -27,6 +27,11 @@ module msl_freq (
   localparam integer W_COUNT = 10;
   localparam integer W_PULL = 4;
   localparam [W_PULL-1:0] PULL_UPDATES = 4'd8;
+  localparam integer W_FMT = 2;
+  localparam integer W_RES = W_ANG - 1;
+  localparam [W_RES-1:0] RES_HIGH_QAM16 = 17'd16383;
+  localparam [W_RES-1:0] RES_HIGH_QAM32 = 17'd8191;
+  localparam [W_RES-1:0] RES_HIGH_QAM64 = 17'd4095;
   localparam [W_GAIN-1:0] MAX_KC = 5'd10;
   localparam integer N_IT = 14;
   localparam integer LOG2_P = $clog2(P);
@@ -46,7 +51,7 @@ module msl_freq (
   input wire [W_SYM_BUS-1:0] eq_x;
   input wire [W_SYM_BUS-1:0] eq_y;
   input wire [W_TAG-1:0] eq_tag;
-  // Only the frequency gains are used here
+  // Only the format and the frequency gains are used here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [W_CFG-1:0] reg_stg_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -67,9 +72,43 @@ module msl_freq (
     end
   endfunction
 
+  // Clip a hold residual to the bound of its format
+  function automatic [W_RES-1:0] residual_clip;
+    input [W_RES-1:0] value;
+    input [W_FMT-1:0] format;
+    reg [4:0] top;
+    reg fits;
+    reg [W_RES-1:0] high;
+    begin
+      top = value[W_RES-1-:5];
+      case (format)
+        FMT_QAM16: begin
+          fits = &top[4:2] || ~|top[4:2];
+          high = RES_HIGH_QAM16;
+        end
+        FMT_QAM32: begin
+          fits = &top[4:1] || ~|top[4:1];
+          high = RES_HIGH_QAM32;
+        end
+        FMT_QAM64: begin
+          fits = &top || ~|top;
+          high = RES_HIGH_QAM64;
+        end
+        default: begin
+          fits = 1'b1;
+          high = {W_RES{1'b0}};
+        end
+      endcase
+      if (fits) residual_clip = value;
+      else if (value[W_RES-1]) residual_clip = ~high;
+      else residual_clip = high;
+    end
+  endfunction
+
   reg [W_GAIN-1:0] frq_kc;
   reg [W_GAIN-1:0] frq_kp;
   reg [W_GAIN-1:0] frq_ki;
+  reg [W_FMT-1:0] frq_format;
   reg [1:0] frq_mode;
   reg [1:0] frq_mode_prev;
   reg [W_NCO-1:0] frq_word;
@@ -112,6 +151,7 @@ module msl_freq (
   wire frq_result_taken;
   wire [1:0] frq_result_mode_out;
   wire signed [W_ANG-2:0] frq_residual;
+  wire signed [W_ANG-2:0] frq_loop_error;
   wire signed [W_NCO:0] frq_residual_wide;
   wire frq_pulling;
   wire [W_GAIN-1:0] frq_shift;
@@ -120,16 +160,18 @@ module msl_freq (
   wire signed [W_NCO-1:0] frq_coarse_word;
   integer stage;
 
-  // Gains change with the commit block
+  // Gains and format change with the commit block
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frq_kc <= {W_GAIN{1'b0}};
       frq_kp <= {W_GAIN{1'b0}};
       frq_ki <= {W_GAIN{1'b0}};
+      frq_format <= {W_FMT{1'b0}};
     end else if (eq_tag[TAG_COMMIT]) begin
       frq_kc <= reg_stg_cfg[CFG_FRQ_KC_LSB+:W_GAIN];
       frq_kp <= reg_stg_cfg[CFG_FRQ_KP_LSB+:W_GAIN];
       frq_ki <= reg_stg_cfg[CFG_FRQ_KI_LSB+:W_GAIN];
+      frq_format <= reg_stg_cfg[CFG_FMT_LSB+:W_FMT];
     end
   end
 
@@ -390,8 +432,9 @@ module msl_freq (
   assign frq_result_mode_out = frq_result_mode[2*CORDIC_DELAY+:2];
   assign frq_result_taken = frq_result_valid[CORDIC_DELAY] && (frq_result_mode_out == frq_mode);
   assign frq_residual = frq_angle[W_ANG-1:1];
-  assign frq_residual_wide = {{(W_NCO + 2 - W_ANG) {frq_residual[W_ANG-2]}}, frq_residual};
   assign frq_pulling = frq_pull_count < PULL_UPDATES;
+  assign frq_loop_error = frq_pulling ? frq_residual : residual_clip(frq_residual, frq_format);
+  assign frq_residual_wide = {{(W_NCO + 2 - W_ANG) {frq_loop_error[W_ANG-2]}}, frq_loop_error};
   assign frq_shift = frq_pulling ? frq_kp : frq_ki;
   assign frq_integral_step = frq_residual_wide >>> frq_shift;
   assign frq_integral_sum = {frq_integral[W_NCO-1], frq_integral} + frq_integral_step;

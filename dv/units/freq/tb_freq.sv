@@ -78,6 +78,11 @@ module tb_freq;
   real last_residual = 0.0;
   int have_last = 0;
   real worst_jump = 0.0;
+  real burst_gain = 1.0;
+  real burst_offset = 0.0;
+  real burst_phase = 0.0;
+  int last_est = 0;
+  int largest_move = 0;
 
   // Gaussian sample
   function automatic real gauss();
@@ -111,9 +116,9 @@ module tb_freq;
         if ($urandom_range(1, 0)) a = -a;
         if ($urandom_range(1, 0)) b = -b;
         angle = TWO_PI * (offset * real'(symbol_index + k) + block_step * real'(block_count) +
-                          start_phase + 0.1 * pol);
-        re = (a * $cos(angle) - b * $sin(angle)) * (format_level == 0 ? 128.0 : 64.0);
-        im = (a * $sin(angle) + b * $cos(angle)) * (format_level == 0 ? 128.0 : 64.0);
+                          burst_phase + burst_offset * real'(k) + start_phase + 0.1 * pol);
+        re = (a * $cos(angle) - b * $sin(angle)) * (format_level == 0 ? 128.0 : 64.0) * burst_gain;
+        im = (a * $sin(angle) + b * $cos(angle)) * (format_level == 0 ? 128.0 : 64.0) * burst_gain;
         re = re + noise * gauss();
         im = im + noise * gauss();
         if (pol == 0) begin
@@ -131,6 +136,7 @@ module tb_freq;
     end
     symbol_index += P;
     block_count++;
+    burst_phase += burst_offset * real'(P);
   endtask
 
   // Fully random input symbols
@@ -272,6 +278,7 @@ module tb_freq;
         if ($urandom_range(199, 0) == 0) begin
           eq_tag[TAG_COMMIT] = 1'b1;
           set_gains($urandom_range(12, 0), $urandom_range(12, 0), $urandom_range(16, 0));
+          reg_stg_cfg[CFG_FMT_LSB+:2] = 2'($urandom_range(3, 0));
         end
         if ($urandom_range(299, 0) == 0) seq_frq_mode = 2'($urandom_range(3, 0));
         if (b % 1000 == 0) $display("block %0d, mode %0d, errors %0d", b, seq_frq_mode, errors);
@@ -286,6 +293,7 @@ module tb_freq;
     end else begin
       // Acquire with the coarse estimator
       set_gains(4, 2, 2);
+      if (test_name == "steps") reg_stg_cfg[CFG_FMT_LSB+:2] = FMT_QAM32;
       eq_tag = '0;
       eq_tag[TAG_VALID] = 1'b1;
       eq_tag[TAG_COMMIT] = 1'b1;
@@ -309,10 +317,43 @@ module tb_freq;
         // Track on aligned blocks, with a phase step at every block boundary in the steps test
         eq_tag[TAG_ALIGNED] = 1'b1;
         seq_frq_mode = FRQ_MODE_TRACK;
-        for (int b = 0; b < 1500; b++) begin
+        blocks = test_name == "steps" ? 2100 : 1500;
+        for (int b = 0; b < blocks; b++) begin
           if (b % 300 == 0) $display("track block %0d, frq_est %0d", b, $signed(frq_est));
+
+          // Add a burst of four strong blocks with a pilot offset in the steps test
+          if (test_name == "steps" && b == 1000) begin
+            $display("outlier burst at track block %0d", b);
+            burst_gain   = 2.0;
+            burst_offset = 0.003;
+          end
+          if (b == 1004) begin
+            burst_gain   = 1.0;
+            burst_offset = 0.0;
+          end
+
+          last_est = $signed(frq_est);
           tick(0);
           if (b > 1000 && test_name == "track") check_continuity();
+          if (b >= 1000 && test_name == "steps") begin
+            int move;
+            move = $signed(frq_est) - last_est;
+            if (move < 0) move = -move;
+            if (move > largest_move) largest_move = move;
+          end
+        end
+
+        // A clipped residual of 32QAM moves the word by at most 8192 >> KI in hold
+        if (test_name == "steps") begin
+          $display("largest word move after the burst %0d, clip limit 2048", largest_move);
+          if (largest_move > 2048) begin
+            errors++;
+            $display("word moved by more than the clipped residual allows");
+          end
+          if (largest_move < 2000) begin
+            errors++;
+            $display("burst did not reach the clip");
+          end
         end
 
         // Only the pair across a boundary sees a step there, and it exists at P = 32 alone
