@@ -163,8 +163,12 @@ requirements and the changed design.
        weighted by the fourth power, moves the word by up to 8,192 units at
        the hold gain and takes about 19 updates to recover.
      - medium
-     - Open. A clip of the hold-phase reading is the proposed fix.
-     - not yet covered
+     - In hold, the reading is clipped to 16,384, 8,192 and 4,096 units for
+       16QAM, 32QAM and 64QAM before the hold gain. QPSK is not clipped,
+       because its healthy readings fill the detector range at its lowest
+       Es/N0.
+     - ``freq_steps_*`` (a burst that reaches the clip) and the assertion
+       ``a_hold_clip``
    * - The 34-cycle delay from the derotator to the loop filter leaves about
        half of each 64-block window on the old word, so eight pull-in updates
        from the range edge leave 180 to 220 units rather than 255.

@@ -741,6 +741,7 @@ void msl_reset_sync_step(msl_reset_sync_t *state, int rst_in_n, int *rst_out_n, 
 typedef struct msl_freq_float msl_freq_float_t;
 msl_freq_float_t *msl_freq_float_create(int p);
 void msl_freq_float_destroy(msl_freq_float_t *model);
+void msl_freq_float_format(msl_freq_float_t *model, int format);
 void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int ki, int valid,
                           int aligned, const double *x, const double *y, double *x_out,
                           double *y_out, double *word);

@@ -287,6 +287,7 @@ static int rxa_run(int p, int fmt, double esn0_db, int warmup_blocks, int superf
   if (!eq || !freq || !cpr || !frame || !demap || !eq_float || !freq_float || !cpr_float ||
       !frame_float || !frame_check)
     return -1;
+  msl_freq_float_format(freq_float, fmt);
   if (rxa_channel_init(&ch, p, fmt, esn0_db, blocks * p,
                        0x9e3779b97f4a7c15ULL ^ (rxa_draw << 40) ^ ((uint64_t)(100 * esn0_db) << 8) ^
                            ((uint64_t)fmt << 4) ^ (uint64_t)p) != 0)

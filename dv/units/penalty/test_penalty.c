@@ -415,7 +415,7 @@ static void ideal_hook(void *context, int routed, msl_rx_ports_t *ports) {
   else ideal_outputs(d, ports->now);
 }
 
-static pen_ideal_t *ideal_create(int p, unsigned ideal, double cfo_hz) {
+static pen_ideal_t *ideal_create(int p, int fmt, unsigned ideal, double cfo_hz) {
   pen_ideal_t *d = (pen_ideal_t *)calloc(1, sizeof(*d));
   msl_geom_t geom;
   if (!d || msl_geom_init(&geom, p) != 0) return NULL;
@@ -432,7 +432,10 @@ static pen_ideal_t *ideal_create(int p, unsigned ideal, double cfo_hz) {
     d->equalizer = msl_equalizer_float_create(p);
     if (d->equalizer) msl_equalizer_float_set_err_latency(d->equalizer, d->err_latency);
   }
-  if (ideal & PEN_FREQ_TWIN) d->freq = msl_freq_float_create(p);
+  if (ideal & PEN_FREQ_TWIN) {
+    d->freq = msl_freq_float_create(p);
+    if (d->freq) msl_freq_float_format(d->freq, fmt);
+  }
   if (ideal & PEN_CPR) d->cpr = msl_cpr_float_create(p);
   return d;
 }
@@ -772,7 +775,7 @@ static pen_bench_t *bench_new(const pen_case_t *tc) {
   b->channel = msl_channel_create(&cfg);
   if (!b->model || !b->channel) return NULL;
   if (tc->ideal & ~(unsigned)PEN_DEMAP) {
-    b->ideal = ideal_create(tc->p, tc->ideal, tc->cfo_hz);
+    b->ideal = ideal_create(tc->p, tc->fmt, tc->ideal, tc->cfo_hz);
     if (!b->ideal) return NULL;
     msl_rx_set_hook(b->model, ideal_hook, b->ideal);
   }
