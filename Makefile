@@ -7,7 +7,7 @@ BUILD_DIR ?= build
 TEST ?=
 export TMPDIR := /tmp
 
-.PHONY: all test sim longtest lint elab formal mutants accuracy acquisition synth clean
+.PHONY: all test sim longtest lint elab formal mutants accuracy penalty acquisition synth clean
 
 all: lint elab formal test
 
@@ -77,7 +77,22 @@ accuracy:
 	done; rc=0; for p in $$pids; do wait $$p || rc=1; done; \
 	cat $(BUILD_DIR)/accuracy/p128.log $(BUILD_DIR)/accuracy/p64.log >$(BUILD_DIR)/accuracy/sweep.log; \
 	$${PYTHON:-python3} dv/units/model_rx/ber_theory.py --log $(BUILD_DIR)/accuracy/sweep.log || rc=1; \
+	echo "whole chain from the ADC against its floating-point twin, $(PENALTY_JOBS) curves at a time"; \
+	$(PENALTY_BUILD) -o $(BUILD_DIR)/accuracy/penalty && \
+	$${PYTHON:-python3} dv/units/penalty/penalty.py --mode accuracy --binary $(BUILD_DIR)/accuracy/penalty \
+	  --out $(BUILD_DIR)/accuracy/chain --jobs $(PENALTY_JOBS) || rc=1; \
 	exit $$rc
+
+# Measure the penalty of the chained receiver model against AWGN theory, one ideal stage at a time
+PENALTY_JOBS ?= 3
+PENALTY_BUILD = gcc -O2 -ffunction-sections -fdata-sections -Wl,--gc-sections \
+	  -Idv/model -Idv/channel -Isw/include -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd \
+	  dv/units/penalty/test_penalty.c dv/model/*.c dv/channel/msl_channel.c -lm
+penalty:
+	@mkdir -p $(BUILD_DIR)/penalty; set -e; \
+	$(PENALTY_BUILD) -o $(BUILD_DIR)/penalty/penalty; \
+	$${PYTHON:-python3} dv/units/penalty/penalty.py --binary $(BUILD_DIR)/penalty/penalty \
+	  --out $(BUILD_DIR)/penalty --jobs $(PENALTY_JOBS) $(PENALTY_ARGS)
 
 # Measure cold start and relock of the chained model in both builds and print the table
 acquisition:
