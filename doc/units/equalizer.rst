@@ -180,13 +180,19 @@ from the output symbol z = eq_x[k] or eq_y[k] as follows.
 .. code-block:: none
 
    r2  = re(z)^2 + im(z)^2                          unsigned, 20 bits
-   d   = sat16(floor((r2 - R) / 16))
+   d   = sat16(floor((r2 - R) / 2^s))
    e   = sat12(floor(z * d / 2^11))                 real and imaginary parts
 
 In CMA mode R is the radius constant of the block's format. In RDE mode R is
 the nearest ring of the block's format, chosen by the thresholds below. A
 value of r2 exactly on a threshold takes the outer ring. Every value is in
 symbol LSBs squared (grid units squared times GRID of the format squared).
+The shift s is 6 for a 64QAM block in CMA mode and 4 in every other case.
+
+The 64QAM CMA error is scaled down because its symbols lie on nine rings, so
+its error stays large and noisy even at the ideal taps. With s = 4 a step
+size code that suits the other formats leaves the 64QAM taps about 15 dB
+from the channel inverse, and the DD update cannot recover from there.
 
 .. list-table::
    :header-rows: 1

@@ -48,6 +48,7 @@ struct msl_equalizer_model {
 };
 
 static const int64_t cma_radius[4] = {32768, 54067, 60365, 92800};
+static const int cma_shift[4] = {4, 4, 4, 6};
 static const int64_t rde_rings[4][9] = {
     {32768},
     {8192, 40960, 73728},
@@ -149,13 +150,14 @@ static void eq_pin_error(int turn, const int *z, int *e) {
 static void eq_radius_error(int mode, int fmt, const int *z, int *e) {
   int64_t r2 = (int64_t)z[0] * z[0] + (int64_t)z[1] * z[1];
   int64_t radius = cma_radius[fmt], d;
-  int part;
+  int part, shift = cma_shift[fmt];
   if (mode == MSL_EQ_MODE_RDE) {
     int ring = 0;
     while (ring < rde_count[fmt] - 1 && r2 >= rde_thresholds[fmt][ring]) ring++;
     radius = rde_rings[fmt][ring];
+    shift = 4;
   }
-  d = msl_sat(msl_shr_floor(r2 - radius, 4), 16);
+  d = msl_sat(msl_shr_floor(r2 - radius, shift), 16);
   for (part = 0; part < 2; part++) e[part] = (int)msl_sat(msl_shr_floor(z[part] * d, 11), 12);
 }
 

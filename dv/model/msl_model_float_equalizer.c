@@ -41,6 +41,7 @@ struct msl_equalizer_float {
 };
 
 static const double feq_cma[4] = {32768, 54067, 60365, 92800};
+static const double feq_cma_scale[4] = {16.0, 16.0, 16.0, 64.0};
 static const double feq_rings[4][9] = {
     {32768},
     {8192, 40960, 73728},
@@ -110,13 +111,14 @@ static int feq_pin_turn(const msl_equalizer_float_t *m) {
 }
 
 static void feq_radius_error(int mode, int fmt, const double *z, double *e) {
-  double r2 = z[0] * z[0] + z[1] * z[1], radius = feq_cma[fmt], d;
+  double r2 = z[0] * z[0] + z[1] * z[1], radius = feq_cma[fmt], d, scale = feq_cma_scale[fmt];
   if (mode == MSL_EQ_MODE_RDE) {
     int ring = 0;
     while (ring < feq_count[fmt] - 1 && r2 >= feq_thresholds[fmt][ring]) ring++;
     radius = feq_rings[fmt][ring];
+    scale = 16.0;
   }
-  d = (r2 - radius) / 16.0;
+  d = (r2 - radius) / scale;
   e[0] = z[0] * d / 2048.0;
   e[1] = z[1] * d / 2048.0;
 }

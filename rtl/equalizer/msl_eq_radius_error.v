@@ -19,6 +19,7 @@ module msl_eq_radius_error (
   localparam integer W_D = 16;
   localparam integer W_P = W_SYM + W_D;
   localparam integer D_SHIFT = 4;
+  localparam integer D_SHIFT_QAM64 = 6;
   localparam integer E_SHIFT = 11;
   localparam integer PIN_SHIFT = 5;
   localparam integer W_PIN = W_SYM - PIN_SHIFT;
@@ -85,6 +86,7 @@ module msl_eq_radius_error (
   /* verilator lint_off UNUSEDSIGNAL */  // fraction bits drop out in the shift
   wire signed [W_DIFF-1:0] diff;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg cma_qam64_s3;
   wire signed [W_DIFF-D_SHIFT-1:0] diff_scaled;
   reg signed [W_D-1:0] d_s4;
   reg [2*W_SYM-1:0] sym_s4;
@@ -166,9 +168,16 @@ module msl_eq_radius_error (
     turn_s[3] <= turn;
   end
 
+  // Scale the 64QAM CMA error down
+  always @(posedge clk) cma_qam64_s3 <= !rde && (fmt == FMT_QAM64);
+
   // Subtract the radius, scale and saturate
   assign diff = $signed({1'b0, r2_s3}) - $signed({1'b0, radius_s3});
-  assign diff_scaled = $signed(diff[W_DIFF-1:D_SHIFT]);
+  assign diff_scaled = cma_qam64_s3 ? $signed(
+      {{(D_SHIFT_QAM64 - D_SHIFT) {diff[W_DIFF-1]}}, diff[W_DIFF-1:D_SHIFT_QAM64]}
+  ) : $signed(
+      diff[W_DIFF-1:D_SHIFT]
+  );
 
   always @(posedge clk) begin
     if (!diff_scaled[W_DIFF-D_SHIFT-1] && diff_scaled[W_D-1])
