@@ -154,7 +154,7 @@ All four reset to zero.
      - Use
    * - ``CFG_FMT``
      - 2
-     - format for the CMA radius and the RDE rings
+     - format for the CMA radius, the RDE rings and the tap gain
    * - ``CFG_EQ_MU_CMA``
      - 4
      - step size code in CMA mode
@@ -362,6 +362,56 @@ Either pulse cancels every update in flight, which is the update of every
 block that was on the input in that cycle or before. The first block that
 updates the new taps is the one on the input in the next cycle.
 
+Format change
+-------------
+
+The output level follows the taps, and the grids of the formats differ in
+rms (QPSK 181.0, 16QAM 202.4, 32QAM 214.7 and 64QAM 259.2 LSB) while the
+launch power does not change. When a block with ``TAG_COMMIT`` is on the input
+and the format on ``reg_stg_cfg`` differs from the active one, every tap is
+scaled by the gain K of the pair at the end of that cycle. The commit block is
+filtered with the old taps, and the next block is the first to use the new
+ones. Each accumulator part becomes
+
+.. code-block:: none
+
+   acc = sat32(4 * h * K)        h = bits 31:16 of acc
+
+where K is 2^14 rms(new) / rms(old) rounded half up (table below). This drops
+the accumulator bits below the tap. A format change cancels every
+update in flight, as a pulse does. If ``seq_eq_init`` is high in the same
+cycle, the start taps are loaded and not scaled. If ``seq_eq_swap`` is high in
+the same cycle, the rows are exchanged and then scaled.
+
+.. list-table:: Tap gain K at a format change
+   :header-rows: 1
+
+   * - Old format
+     - To QPSK
+     - To 16QAM
+     - To 32QAM
+     - To 64QAM
+   * - QPSK
+     - none
+     - 18318
+     - 19429
+     - 23463
+   * - 16QAM
+     - 14654
+     - none
+     - 17378
+     - 20986
+   * - 32QAM
+     - 13816
+     - 15447
+     - none
+     - 19786
+   * - 64QAM
+     - 11441
+     - 12791
+     - 13567
+     - none
+
 Tap snapshot
 ------------
 
@@ -384,6 +434,9 @@ radius error, or the pin error of a DD block, is delayed by L_FRQ +
 L_CPR_ERR - 7 cycles in a second one of 32 words (64 at P = 32). The pin turn
 of a block takes three stages beside the filter (centre-tap products, pair
 sums, determinant signs) and travels with the block controls.
+
+The format gain is one 16x16 product per accumulator part in the tap bank
+(120 in the large build), selected in place of the update sum.
 
 A bound checker asserts that the taps seen by the lanes change only when an
 update, a start or a swap is applied at a cycle edge, which is always a block
@@ -435,6 +488,12 @@ own seed, as listed in ``dv/tests.list``.
      - output symbols next to every RDE threshold of 16QAM, 32QAM and 64QAM,
        start taps loaded every 64 cycles
      - none
+   * - ``gain``
+     - random samples, format changes in HOLD mode (one with a row swap in the
+       same cycle, one commit that keeps the format), then format changes in
+       DD mode with updates in flight
+     - each snapshot after a change in HOLD mode holds the start taps scaled
+       by the gains of the table
 
 In the ``cma`` scenario at P = 32 the radius dispersion falls from 0.42 to
 0.013 and the largest output cross-correlation is 0.012.

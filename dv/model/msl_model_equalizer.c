@@ -49,6 +49,12 @@ struct msl_equalizer_model {
 
 static const int64_t cma_radius[4] = {32768, 54067, 60365, 92800};
 static const int cma_shift[4] = {4, 4, 4, 6};
+
+/* Tap gain at a format change, [old][new], 1.0 is 16384 */
+static const int64_t fmt_gain[4][4] = {{16384, 18318, 19429, 23463},
+                                       {14654, 16384, 17378, 20986},
+                                       {13816, 15447, 16384, 19786},
+                                       {11441, 12791, 13567, 16384}};
 static const int64_t rde_rings[4][9] = {
     {32768},
     {8192, 40960, 73728},
@@ -161,6 +167,15 @@ static void eq_radius_error(int mode, int fmt, const int *z, int *e) {
   for (part = 0; part < 2; part++) e[part] = (int)msl_sat(msl_shr_floor(z[part] * d, 11), 12);
 }
 
+/* Scale every tap by gain / 2^14, which drops the fraction below the tap */
+static void eq_scale_taps(msl_equalizer_model_t *m, int64_t gain) {
+  int fir, t, part;
+  for (fir = 0; fir < 4; fir++)
+    for (t = 0; t < m->taps; t++)
+      for (part = 0; part < 2; part++)
+        m->acc[fir][t][part] = msl_sat(((int64_t)eq_tap(m, fir, t, part) * gain) * 4, 32);
+}
+
 static void eq_apply_update(msl_equalizer_model_t *m, const eq_update_t *u) {
   int fir, t, k, part;
   for (fir = 0; fir < 4; fir++) {
@@ -194,6 +209,7 @@ void msl_equalizer_step(msl_equalizer_model_t *m, const msl_equalizer_in_t *in,
   eq_slot_t *slot = &m->slot[eq_ring(c)];
   int smp[2][2 * (MSL_TAPS_MAX + MSL_S_MAX)];
   int pol, k, t, fir, mode, addr;
+  int64_t gain;
   eq_update_t *apply;
 
   msl_equalizer_peek(m, in->rst_n, out);
@@ -206,8 +222,11 @@ void msl_equalizer_step(msl_equalizer_model_t *m, const msl_equalizer_in_t *in,
   if (m->since_reset < EQ_LATENCY) m->since_reset++;
 
   /* Load the settings with a commit block */
+  gain = 0;
   if ((in->cdc_tag >> MSL_TAG_COMMIT) & 1) {
-    m->fmt = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FMT_LSB, 2);
+    int fmt = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FMT_LSB, 2);
+    if (fmt != m->fmt) gain = fmt_gain[m->fmt][fmt];
+    m->fmt = fmt;
     m->mu_cma = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_CMA_LSB, 4);
     m->mu_rde = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_RDE_LSB, 4);
     m->mu_dd = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_DD_LSB, 4);
@@ -287,12 +306,12 @@ void msl_equalizer_step(msl_equalizer_model_t *m, const msl_equalizer_in_t *in,
     }
   }
 
-  /* Apply an update, or a start or swap pulse that cancels every update */
-  if (in->seq_eq_init || in->seq_eq_swap) {
+  /* Apply an update, or a start, swap or format gain that cancels every update */
+  if (in->seq_eq_init || in->seq_eq_swap || gain) {
     eq_cancel_updates(m);
     if (in->seq_eq_init) {
       eq_start_taps(m);
-    } else {
+    } else if (in->seq_eq_swap) {
       for (t = 0; t < taps; t++) {
         for (k = 0; k < 2; k++) {
           int64_t keep = m->acc[0][t][k];
@@ -304,6 +323,7 @@ void msl_equalizer_step(msl_equalizer_model_t *m, const msl_equalizer_in_t *in,
         }
       }
     }
+    if (!in->seq_eq_init && gain) eq_scale_taps(m, gain);
   } else {
     apply = &m->update[eq_ring(c - EQ_LATENCY - m->err_latency - 8)];
     if (apply->live) eq_apply_update(m, apply);

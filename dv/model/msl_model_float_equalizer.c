@@ -42,6 +42,7 @@ struct msl_equalizer_float {
 
 static const double feq_cma[4] = {32768, 54067, 60365, 92800};
 static const double feq_cma_scale[4] = {16.0, 16.0, 16.0, 64.0};
+static const double feq_grid_rms[4] = {181.019336, 202.385770, 214.662526, 259.229628};
 static const double feq_rings[4][9] = {
     {32768},
     {8192, 40960, 73728},
@@ -151,6 +152,7 @@ void msl_equalizer_float_step(msl_equalizer_float_t *m, const msl_equalizer_fin_
   feq_slot_t *slot = &m->slot[feq_ring(c)];
   double smp[2][2 * (MSL_TAPS_MAX + MSL_S_MAX)];
   int pol, k, t, fir, mode;
+  double gain;
   feq_update_t *u;
 
   msl_equalizer_float_peek(m, in->rst_n, out);
@@ -165,8 +167,11 @@ void msl_equalizer_float_step(msl_equalizer_float_t *m, const msl_equalizer_fin_
     return;
   }
 
+  gain = 0.0;
   if ((in->cdc_tag >> MSL_TAG_COMMIT) & 1) {
-    m->fmt = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FMT_LSB, 2);
+    int fmt = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FMT_LSB, 2);
+    if (fmt != m->fmt) gain = feq_grid_rms[fmt] / feq_grid_rms[m->fmt];
+    m->fmt = fmt;
     m->mu_cma = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_CMA_LSB, 4);
     m->mu_rde = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_RDE_LSB, 4);
     m->mu_dd = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_DD_LSB, 4);
@@ -228,11 +233,11 @@ void msl_equalizer_float_step(msl_equalizer_float_t *m, const msl_equalizer_fin_
     }
   }
 
-  if (in->seq_eq_init || in->seq_eq_swap) {
+  if (in->seq_eq_init || in->seq_eq_swap || gain != 0.0) {
     feq_cancel(m);
     if (in->seq_eq_init) {
       feq_start(m);
-    } else {
+    } else if (in->seq_eq_swap) {
       for (t = 0; t < taps; t++)
         for (k = 0; k < 2; k++) {
           double keep = m->tap[0][t][k];
@@ -243,6 +248,10 @@ void msl_equalizer_float_step(msl_equalizer_float_t *m, const msl_equalizer_fin_
           m->tap[3][t][k] = keep;
         }
     }
+    if (!in->seq_eq_init && gain != 0.0)
+      for (fir = 0; fir < 4; fir++)
+        for (t = 0; t < taps; t++)
+          for (k = 0; k < 2; k++) m->tap[fir][t][k] *= gain;
   } else {
     u = &m->update[feq_ring(c - FEQ_LATENCY - m->err_latency - 8)];
     if (u->live) feq_apply(m, u);

@@ -14,6 +14,7 @@ module msl_equalizer_sva #(
     input logic upd_apply,
     input logic seq_eq_init,
     input logic seq_eq_swap,
+    input logic format_gain,
     input logic [1:0] seq_eq_mode,
     input logic cpr_err_valid,
     input logic reg_eq_snap,
@@ -42,12 +43,12 @@ module msl_equalizer_sva #(
     else $error("L_EQ is %0d but the lane pipeline is %0d cycles", LATENCY, LANE_LATENCY);
   end
 
-  // Taps change only when an update, start or swap is applied
+  // Taps change only when an update, start, swap or format gain is applied
   a_taps_stable :
   assert property (@(posedge clk) disable iff (checks_off) $changed(
       eq_taps
   ) |-> $past(
-      upd_apply || seq_eq_init || seq_eq_swap
+      upd_apply || seq_eq_init || seq_eq_swap || format_gain
   ));
 
   // Every lane sees the same tap set
@@ -74,6 +75,8 @@ module msl_equalizer_sva #(
   cover property (@(posedge clk) disable iff (checks_off) seq_eq_swap);
   c_update :
   cover property (@(posedge clk) disable iff (checks_off) upd_apply);
+  c_format_gain :
+  cover property (@(posedge clk) disable iff (checks_off) format_gain && !seq_eq_init);
 
 endmodule
 
@@ -91,6 +94,7 @@ bind msl_equalizer msl_equalizer_sva #(
     .upd_apply      (eq_upd_valid[UPD_STAGES]),
     .seq_eq_init    (seq_eq_init),
     .seq_eq_swap    (seq_eq_swap),
+    .format_gain    (eq_rescale),
     .seq_eq_mode    (seq_eq_mode),
     .cpr_err_valid  (cpr_err_valid),
     .reg_eq_snap    (reg_eq_snap),

@@ -5,6 +5,8 @@ module msl_eq_tap_bank (
     rst_n,
     init,
     swap,
+    rescale,
+    gain,
     upd_en,
     delta,
     snap,
@@ -30,6 +32,8 @@ module msl_eq_tap_bank (
   input wire rst_n;
   input wire init;
   input wire swap;
+  input wire rescale;
+  input wire [W_TAP-1:0] gain;
   input wire upd_en;
   input wire [WORDS*2*W_ACC-1:0] delta;
   input wire snap;
@@ -54,6 +58,9 @@ module msl_eq_tap_bank (
         reg [W_ACC-1:0] acc;
         wire signed [W_ACC:0] diff;
         reg [W_ACC-1:0] acc_next;
+        wire [W_TAP-1:0] source;
+        wire signed [2*W_TAP-1:0] product;
+        reg [W_ACC-1:0] acc_scaled;
 
         // Subtract the step and saturate
         assign diff = $signed(
@@ -67,12 +74,24 @@ module msl_eq_tap_bank (
           else acc_next = diff[W_ACC-1:0];
         end
 
-        // Start, swap or update
+        // Scale the tap, swapped first if asked
+        assign source  = swap ? g_word[SWAP_WORD].g_part[part].acc[W_ACC-1-:W_TAP] : acc[W_ACC-1-:W_TAP];
+        assign product = $signed(source) * $signed(gain);
+
+        always @(*) begin
+          if (product[2*W_TAP-1:2*W_TAP-3] != {3{product[2*W_TAP-1]}})
+            acc_scaled = {product[2*W_TAP-1], {(W_ACC - 1) {~product[2*W_TAP-1]}}};
+          else acc_scaled = {product[2*W_TAP-3:0], 2'b00};
+        end
+
+        // Start, scale, swap or update
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             acc <= (part == 0) ? START : {W_ACC{1'b0}};
           end else if (init) begin
             acc <= (part == 0) ? START : {W_ACC{1'b0}};
+          end else if (rescale) begin
+            acc <= acc_scaled;
           end else if (swap) begin
             acc <= g_word[SWAP_WORD].g_part[part].acc;
           end else if (upd_en) begin

@@ -49,6 +49,21 @@ module msl_equalizer (
   localparam integer UPD_STAGES = 8;
   localparam integer MU_STAGE = 7;
 
+  // Tap gain at a format change, ratio of the grid rms values, 1.0 is 2^14
+  localparam [W_TAP-1:0] GAIN_ONE = 16'd16384;
+  localparam [W_TAP-1:0] GAIN_QPSK_QAM16 = 16'd18318;
+  localparam [W_TAP-1:0] GAIN_QPSK_QAM32 = 16'd19429;
+  localparam [W_TAP-1:0] GAIN_QPSK_QAM64 = 16'd23463;
+  localparam [W_TAP-1:0] GAIN_QAM16_QPSK = 16'd14654;
+  localparam [W_TAP-1:0] GAIN_QAM16_QAM32 = 16'd17378;
+  localparam [W_TAP-1:0] GAIN_QAM16_QAM64 = 16'd20986;
+  localparam [W_TAP-1:0] GAIN_QAM32_QPSK = 16'd13816;
+  localparam [W_TAP-1:0] GAIN_QAM32_QAM16 = 16'd15447;
+  localparam [W_TAP-1:0] GAIN_QAM32_QAM64 = 16'd19786;
+  localparam [W_TAP-1:0] GAIN_QAM64_QPSK = 16'd11441;
+  localparam [W_TAP-1:0] GAIN_QAM64_QAM16 = 16'd12791;
+  localparam [W_TAP-1:0] GAIN_QAM64_QAM32 = 16'd13567;
+
   // Per-block control word
   localparam integer CTL_UPD = 0;
   localparam integer CTL_MODE_LSB = 1;
@@ -82,6 +97,8 @@ module msl_equalizer (
   reg [3:0] eq_mu_rde;
   reg [3:0] eq_mu_dd;
   wire eq_commit;
+  wire eq_rescale;
+  reg [W_TAP-1:0] eq_gain;
   wire [1:0] eq_blk_fmt;
   wire [3:0] eq_blk_mu_cma;
   wire [3:0] eq_blk_mu_rde;
@@ -139,6 +156,29 @@ module msl_equalizer (
     end
   end
 
+  // Look up the tap gain of a format change
+  assign eq_rescale = eq_commit && (reg_stg_cfg[CFG_FMT_LSB+:2] != eq_fmt);
+
+  always @(*) begin
+    case ({
+      eq_fmt, reg_stg_cfg[CFG_FMT_LSB+:2]
+    })
+      {FMT_QPSK, FMT_QAM16} : eq_gain = GAIN_QPSK_QAM16;
+      {FMT_QPSK, FMT_QAM32} : eq_gain = GAIN_QPSK_QAM32;
+      {FMT_QPSK, FMT_QAM64} : eq_gain = GAIN_QPSK_QAM64;
+      {FMT_QAM16, FMT_QPSK} : eq_gain = GAIN_QAM16_QPSK;
+      {FMT_QAM16, FMT_QAM32} : eq_gain = GAIN_QAM16_QAM32;
+      {FMT_QAM16, FMT_QAM64} : eq_gain = GAIN_QAM16_QAM64;
+      {FMT_QAM32, FMT_QPSK} : eq_gain = GAIN_QAM32_QPSK;
+      {FMT_QAM32, FMT_QAM16} : eq_gain = GAIN_QAM32_QAM16;
+      {FMT_QAM32, FMT_QAM64} : eq_gain = GAIN_QAM32_QAM64;
+      {FMT_QAM64, FMT_QPSK} : eq_gain = GAIN_QAM64_QPSK;
+      {FMT_QAM64, FMT_QAM16} : eq_gain = GAIN_QAM64_QAM16;
+      {FMT_QAM64, FMT_QAM32} : eq_gain = GAIN_QAM64_QAM32;
+      default: eq_gain = GAIN_ONE;
+    endcase
+  end
+
   // Capture the block controls
   assign eq_blk_fmt    = eq_commit ? reg_stg_cfg[CFG_FMT_LSB+:2] : eq_fmt;
   assign eq_blk_mu_cma = eq_commit ? reg_stg_cfg[CFG_EQ_MU_CMA_LSB+:4] : eq_mu_cma;
@@ -153,8 +193,9 @@ module msl_equalizer (
     endcase
   end
 
-  // Start and swap drop every update in flight, because those gradients belong to the old rows.
-  assign eq_cancel  = seq_eq_init || seq_eq_swap;
+  // Start, swap and a format change drop every update in flight, because those gradients belong
+  // to the old rows or the old gain.
+  assign eq_cancel  = seq_eq_init || seq_eq_swap || eq_rescale;
   assign eq_blk_upd = cdc_tag[TAG_VALID] && (seq_eq_mode != EQ_MODE_HOLD) && !eq_cancel;
 
   // Carry the controls with the block
@@ -413,6 +454,8 @@ module msl_equalizer (
       .rst_n    (rst_n),
       .init     (seq_eq_init),
       .swap     (seq_eq_swap),
+      .rescale  (eq_rescale),
+      .gain     (eq_gain),
       .upd_en   (eq_upd_valid[UPD_STAGES]),
       .delta    (eq_delta),
       .snap     (reg_eq_snap),

@@ -20,6 +20,16 @@ module tb_equalizer;
   localparam int SC_RANDOM = 4;
   localparam int SC_RINGS = 5;
   localparam int SC_PIN = 6;
+  localparam int SC_GAIN = 7;
+
+  // Tap gain at a format change, [old][new]
+  localparam int FORMAT_GAIN[4][4] = '{
+      '{16384, 18318, 19429, 23463},
+      '{14654, 16384, 17378, 20986},
+      '{13816, 15447, 16384, 19786},
+      '{11441, 12791, 13567, 16384}
+  };
+  localparam int GAIN_FORMATS[9] = '{0, 2, 3, 1, 1, 0, 0, 3, 2};
   localparam int ERR_DELAY = L_FRQ + L_CPR_ERR;
   localparam real PIN_BIAS = 0.02617993877991494;
   localparam real QUARTER = 1.5707963267948966;
@@ -119,6 +129,10 @@ module tb_equalizer;
   // Directed checks outside the model
   int spike_checks;
   int snap_checks;
+  int gain_checks;
+  int gain_fmt;
+  int gain_tap;
+  bit gain_swapped;
 
   // Gradient-group outputs waiting for their decision error, and the output phase track
   int out_hist_x[$];
@@ -539,6 +553,31 @@ module tb_equalizer;
           cpr_err_valid = 1;
         end
       end
+      SC_GAIN: begin
+        // Change format in HOLD, then in DD while updates are in flight
+        draw_random_block(200);
+        seq_eq_mode = (cycle < 600) ? EQ_MODE_HOLD : EQ_MODE_DD;
+        if (cycle == 2) seq_eq_init = 1;
+        if (cycle == 303) seq_eq_swap = 1;
+        if (cycle % 100 == 3 && cycle < 900) begin
+          int next;
+          next = GAIN_FORMATS[cycle/100];
+          if (cycle < 600 && next != gain_fmt) begin
+            gain_tap = (gain_tap * FORMAT_GAIN[gain_fmt][next]) >>> 14;
+          end
+          if (cycle == 303) gain_swapped = 1;
+          gain_fmt = next;
+          set_cfg_field(CFG_FMT_LSB, 2, next);
+          set_cfg_field(CFG_EQ_MU_DD_LSB, 4, 6);
+          commit = 1;
+        end
+        if (cycle % 100 == 30 && cycle < 600) reg_eq_snap = 1;
+        if (cycle % 100 > 30 && cycle % 100 <= 30 + 4 * T) begin
+          reg_eq_tap_addr = W_EQ_TAPADDR'(cycle % 100 - 31);
+        end
+        draw_errors(300);
+        cpr_err_valid = 1;
+      end
       SC_RINGS: begin
         // Feed symbols next to the RDE thresholds, restarting the taps often
         if (cycle == 3 || cycle == 700 || cycle == 1400) begin
@@ -597,11 +636,16 @@ module tb_equalizer;
       "random": scenario = SC_RANDOM;
       "rings": scenario = SC_RINGS;
       "pin": scenario = SC_PIN;
+      "gain": scenario = SC_GAIN;
       default: $fatal(1, "unknown scenario %s", name);
     endcase
     cycles = (scenario == SC_CMA || scenario == SC_RANDOM) ? 6000 :
         ((scenario == SC_RINGS) ? 2100 : ((scenario == SC_PIN) ? 3000 : 1500));
     ring_fmt = 0;
+    gain_fmt = 0;
+    gain_tap = 16384;
+    gain_swapped = 0;
+    gain_checks = 0;
     resets = 0;
     phase_track = 0.0;
     phase_last = 0.0;
@@ -701,6 +745,27 @@ module tb_equalizer;
                                        phase_track * 57.29577951308232);
       end
 
+      // Centre taps scaled by the gain of each format change
+      if (scenario == SC_GAIN && cycle % 100 > 31 && cycle % 100 <= 31 + 4 * T && cycle < 600)
+      begin
+        int addr;
+        int want;
+        bit centre;
+        addr = cycle % 100 - 32;
+        centre = gain_swapped ? (addr == T + C || addr == 2 * T + C) : (addr == C || addr == 3 * T + C);
+        want = centre ? (gain_tap & 16'hffff) : 0;
+        if (eq_tap_rdata != want) begin
+          report($sformatf("snapshot word %0d is %h, %h after the format gains", addr, eq_tap_rdata,
+                           want));
+        end
+        if (centre) begin
+          gain_checks++;
+          if (addr == C || addr == T + C) begin
+            $display("cycle %0d: format %0d, centre tap %0d", cycle, gain_fmt, gain_tap);
+          end
+        end
+      end
+
       if (cycle % 1000 == 0) $display("cycle %0d: %0d checks, %0d errors", cycle, checks, errors);
     end
 
@@ -726,6 +791,11 @@ module tb_equalizer;
         $display("output cross-correlation at lag %0d: %f", lag - 3, coeff);
         if (!(coeff < 0.2)) report("both outputs carry the same polarization");
       end
+    end
+
+    if (scenario == SC_GAIN) begin
+      $display("scaled centre taps checked on %0d words", gain_checks);
+      if (gain_checks != 12) report("scaled centre taps not fully read");
     end
 
     if (scenario == SC_PIN) begin
