@@ -224,7 +224,7 @@ Address map
    * - 0x100 to 0x124
      - ``CFG_*``
      - RW
-     - 0
+     - 0 (``CFG_FRQ`` 0x00030106)
      - Shadow settings
    * - 0x140 to 0x18C
      - ``CFG_LABEL0`` to ``CFG_LABEL19``
@@ -234,7 +234,7 @@ Address map
    * - 0x200 to 0x28C
      - ``STG_*``
      - RO
-     - 0
+     - As the shadow set
      - Staging set, same layout as 0x100 to 0x18C
 
 Every other offset is unmapped.
@@ -562,9 +562,12 @@ last complete interval until the next interval completes, and
 Shadow settings
 ---------------
 
-Every field of the shadow set has the reset value zero. The staging window
-at 0x200 has the same layout and shows what the units load at the next
-commit.
+Every field of the shadow set resets to zero, apart from the gains of
+``CFG_FRQ``, which reset to KC = 6, KP = 1 and KI = 3 (0x00030106). These are
+the gains that the frequency unit recommends. Zero gains would apply every
+single-block estimate at full gain and leave a noisy frequency word. The
+staging window at 0x200 has the same layout and the same reset values, and
+shows what the units load at the next commit.
 
 .. list-table::
    :header-rows: 1
@@ -619,7 +622,8 @@ commit.
      - ``CFG_FRQ``
      - 4:0, 12:8, 20:16
      - ``KC``, ``KP``, ``KI``
-     - Frequency estimator gains
+     - Frequency loop averaging, pull-in gain and hold gain, reset to 6, 1
+       and 3
    * - 0x124
      - ``CFG_DMP_SCALE``
      - 5:0, 13:8, 21:16, 29:24

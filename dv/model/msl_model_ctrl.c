@@ -8,6 +8,9 @@
 #define CTRL_ID 0x4D534C01u
 #define CTRL_STEP_RESET 0xFFFF0100u
 #define CTRL_FRM_LOSS_RESET 4
+#define CTRL_FRQ_KC_RESET 6
+#define CTRL_FRQ_KP_RESET 1
+#define CTRL_FRQ_KI_RESET 3
 #define CTRL_TAP_READ_WAIT 4
 #define CTRL_VALID_HISTORY 32
 
@@ -206,6 +209,14 @@ static void bus_reset(msl_ctrl_model_t *model) {
   model->resp_err = 0;
 }
 
+/* Reset value of a settings set */
+static void cfg_reset(uint32_t *cfg) {
+  memset(cfg, 0, MSL_CFG_WORDS * sizeof(uint32_t));
+  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KC_LSB, 5, CTRL_FRQ_KC_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KP_LSB, 5, CTRL_FRQ_KP_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KI_LSB, 5, CTRL_FRQ_KI_RESET);
+}
+
 static void core_reset(msl_ctrl_model_t *model) {
   int k;
   model->sf = 0;
@@ -213,8 +224,8 @@ static void core_reset(msl_ctrl_model_t *model) {
   model->epoch = 0;
   model->aligned = 0;
   memset(model->valid_history, 0, sizeof(model->valid_history));
-  memset(model->shadow, 0, sizeof(model->shadow));
-  memset(model->staging, 0, sizeof(model->staging));
+  cfg_reset(model->shadow);
+  cfg_reset(model->staging);
   model->pending = 0;
   model->target = 0;
   model->commit_sf = 0;
@@ -343,6 +354,7 @@ void msl_ctrl_peek(const msl_ctrl_model_t *model, int core_rst_n, int bus_rst_n,
   }
   if (!core_rst_n) {
     out->reg_frm_loss_n = CTRL_FRM_LOSS_RESET;
+    cfg_reset(out->reg_stg_cfg);
     out->seq_tag = 1 << MSL_TAG_SFS;
     return;
   }

@@ -61,7 +61,7 @@ task automatic program_receiver(input int format, input real bank_cd = 0.0,
   tb_ber_delay(ber, ING_SKEW + 1);
   apb_write(tb_reg("CFG_TIM"), 2 | (0 << 8));
   apb_write(tb_reg("CFG_EQ"), 7 | (9 << 8) | (8 << 16));
-  apb_write(tb_reg("CFG_FRQ"), 6 | (4 << 8) | (8 << 16));
+  apb_write(tb_reg("CFG_FRQ"), 6 | (1 << 8) | (3 << 16));
   apb_write(tb_reg("CFG_DMP_SCALE"), 16 | (16 << 8) | (16 << 16) | (16 << 24));
   apb_write(tb_reg("FRM_LOSS"), 4);
 

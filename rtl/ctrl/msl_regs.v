@@ -128,6 +128,13 @@ module msl_regs (
   localparam [31:0] ID_VALUE = 32'h4D534C01;
   localparam [31:0] STEP_RESET = 32'hFFFF0100;
   localparam [3:0] FRM_LOSS_RESET = 4'd4;
+  localparam [W_GAIN-1:0] FRQ_KC_RESET = 5'd6;
+  localparam [W_GAIN-1:0] FRQ_KP_RESET = 5'd1;
+  localparam [W_GAIN-1:0] FRQ_KI_RESET = 5'd3;
+  localparam [W_CFG-1:0] CFG_RESET =
+      ({{(W_CFG - W_GAIN) {1'b0}}, FRQ_KC_RESET} << CFG_FRQ_KC_LSB)
+      | ({{(W_CFG - W_GAIN) {1'b0}}, FRQ_KP_RESET} << CFG_FRQ_KP_LSB)
+      | ({{(W_CFG - W_GAIN) {1'b0}}, FRQ_KI_RESET} << CFG_FRQ_KI_LSB);
   localparam [W_STEP-1:0] STEP_IDLE = 4'd0;
 
   // Command bits
@@ -524,8 +531,8 @@ module msl_regs (
   // Shadow and staging sets
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shd_cfg <= {W_CFG{1'b0}};
-      stg_cfg <= {W_CFG{1'b0}};
+      shd_cfg <= CFG_RESET;
+      stg_cfg <= CFG_RESET;
     end else begin
       if (write_ok && in_cfg) begin
         shd_cfg <= shd_merged;

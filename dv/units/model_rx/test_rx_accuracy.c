@@ -27,8 +27,8 @@
 /* Settings of the locked receiver, as the top-level tests write them */
 #define RXA_MU_DD 8
 #define RXA_KC 3
-#define RXA_KP 4
-#define RXA_KI 8
+#define RXA_KP 1
+#define RXA_KI 3
 #define RXA_LOSS_N 4
 
 /* Use the largest LLR scale so that the fewest LLRs round to zero, because a zero LLR is
