@@ -139,14 +139,17 @@ task automatic acq_program();
   apb_write(tb_reg("CFG_ING"), 8 | (8 << 8));
   for (int k = 0; k < 4; k++) apb_write(tb_reg("CFG_SKEW0") + 4 * k, acq_skew_code(acq_skew[k]));
   tb_ber_delay(ber, ING_SKEW + 1);
-  apb_write(tb_reg("CFG_TIM"), 2 | (0 << 8));
+
+  // Start the large build at kp = 1, because kp = 2 slips for about 8,000 cycles at 20 ppm
+  // before the integral path has the clock. acq_track_settings returns it to kp = 2 after lock.
+  apb_write(tb_reg("CFG_TIM"), (P == 128 ? 1 : 2) | (0 << 8));
   apb_write(tb_reg("CFG_EQ"), 7 | (9 << 8) | (8 << 16));
   apb_write(tb_reg("CFG_FRQ"), acq_kc | (1 << 8) | (3 << 16));
   apb_write(tb_reg("CFG_DMP_SCALE"), 16 | (16 << 8) | (16 << 16) | (16 << 24));
   apb_write(tb_reg("FRM_LOSS"), 4);
 
   // Keep CMA off until the integral path has pulled in the clock offset
-  timing_dwell = P == 128 ? 6000 : (P == 64 ? 3000 : 1000);
+  timing_dwell = P == 32 ? 1000 : 3000;
   apb_write(tb_reg("SEQ_STEP1") + 0, 4 | (2000 << 16));
   apb_write(tb_reg("SEQ_STEP1") + 4, timing_dwell | ((2 * timing_dwell) << 16));
   apb_write(tb_reg("SEQ_STEP1") + 8, 4000 | (8000 << 16));
@@ -163,6 +166,19 @@ task automatic acq_program();
   history_unknown = 1'b0;
   apb_write(tb_reg("CMD"), tb_reg("CMD_START"));
   $display("[%0d] sequencer started", cycle);
+endtask
+
+// Shorten the timing step of a relock, since the integral path keeps the clock through a loss
+// of lock, and commit kp = 2 in the large build to halve the NCO jitter
+task automatic acq_track_settings();
+  int sf;
+  apb_write(tb_reg("SEQ_STEP1") + 4, 512 | (1024 << 16));
+  if (P == 128) begin
+    apb_write(tb_reg("CFG_TIM"), 2 | (0 << 8));
+    apb_read(tb_reg("SF_COUNT"), sf);
+    apb_write(tb_reg("COMMIT_SF"), sf + 2);
+    $display("[%0d] timing gain kp = 2 committed at superframe %0d", cycle, sf + 2);
+  end
 endtask
 
 // Wait for a new start of the LLR stream, printing the sequencer steps. Returns the symbols
@@ -265,6 +281,7 @@ task automatic run_acquire();
   if (acquire_symbols > ACQ_TARGET_SYMBOLS)
     failures.push_back(
         $sformatf("cold start took %0d symbols, target %0d", acquire_symbols, ACQ_TARGET_SYMBOLS));
+  acq_track_settings();
 
   // Locked traffic, with the NCO position and the detector watched from two superframes on
   repeat (ACQ_SETTLE_SUPERFRAMES * BLOCKS_PER_SF) @(posedge clk);

@@ -161,14 +161,16 @@ task automatic loops_program();
   apb_write(tb_reg("CFG_ING"), 8 | (8 << 8));
   for (int k = 0; k < 4; k++) apb_write(tb_reg("CFG_SKEW0") + 4 * k, loops_skew_code(loops_skew[k]));
   tb_ber_delay(ber, ING_SKEW + 1);
-  apb_write(tb_reg("CFG_TIM"), 2 | (0 << 8));
+
+  // Start the large build at kp = 1 for a faster pull-in, and go back to kp = 2 after lock
+  apb_write(tb_reg("CFG_TIM"), (P == 128 ? 1 : 2) | (0 << 8));
   apb_write(tb_reg("CFG_EQ"), 7 | (9 << 8) | (8 << 16));
   apb_write(tb_reg("CFG_FRQ"), 6 | (1 << 8) | (3 << 16));
   apb_write(tb_reg("CFG_DMP_SCALE"), 16 | (16 << 8) | (16 << 16) | (16 << 24));
   apb_write(tb_reg("FRM_LOSS"), 4);
 
   // Write dwell and timeout of every step
-  timing_dwell = P == 128 ? 6000 : (P == 64 ? 3000 : 1000);
+  timing_dwell = P == 32 ? 1000 : 3000;
   apb_write(tb_reg("SEQ_STEP1") + 0, 4 | (2000 << 16));
   apb_write(tb_reg("SEQ_STEP1") + 4, timing_dwell | ((2 * timing_dwell) << 16));
   apb_write(tb_reg("SEQ_STEP1") + 8, 4000 | (8000 << 16));
@@ -197,6 +199,10 @@ task automatic loops_cold_start(output longint symbols);
   wait_lock(LOOPS_LOCK_CYCLES);
   symbols = (cycle - started) * P;
   $display("[%0d] cold start took %0d symbols", cycle, symbols);
+
+  // Let the gain commit of the large build finish before a case arms its own
+  acq_track_settings();
+  if (P == 128) loops_commit_wait();
 endtask
 
 // Wait for the LLRs to drop and come back, returning the symbols from the given cycle

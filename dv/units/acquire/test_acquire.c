@@ -55,7 +55,6 @@ enum { RELOCK_NONE, RELOCK_FRAME, RELOCK_SIGNAL, RELOCK_TIMING };
 
 /* Register settings of the acquisition */
 typedef struct {
-  uint32_t tim_kp;
   uint32_t tim_ki;
   uint32_t mu_cma;
   uint32_t mu_rde;
@@ -68,7 +67,7 @@ typedef struct {
 } acq_settings_t;
 
 static acq_settings_t settings = {
-    2, 0, 7, 9, 8, 6, 1, 3,
+    0, 7, 9, 8, 6, 1, 3,
     {0, 4, 0, 4000, 1000, 1000, 0, 0, 0},
     {0, 2000, 0, 8000, 4000, 4000, 0, 200, 0},
 };
@@ -199,10 +198,14 @@ static int trace;
 static int sync_trace;
 static int ber_trace;
 
+/* Proportional gain of the cold start, the build's own when negative */
+static int cold_kp = -1;
+
 /* Timing step dwell and proportional gain written after the first lock, when the integral path
-   already holds the clock */
-static uint32_t relock_dwell2;
-static int track_kp = -1;
+   already holds the clock. The gain is committed only when it differs from that of the cold
+   start. */
+static uint32_t relock_dwell2 = 512;
+static int track_kp = 2;
 
 /* Proportional gain applied when the sequencer leaves the timing step of a cold start */
 static int gear_kp = -1;
@@ -438,12 +441,19 @@ static uint32_t skew_code(double skew) {
   return (uint32_t)(code & 0x3ff);
 }
 
-/* Timing step dwell. The proportional step saturates at about 0.002 sample per cycle (kp = 2),
-   below the 0.005 sample per cycle that 20 ppm moves the large build, so the NCO slips until the
-   integral path has taken up the clock offset. The dwell keeps CMA off until then. */
+/* Timing step dwell and gain. The proportional step saturates below the 0.005 sample per cycle
+   that 20 ppm moves the large build, so the NCO slips until the integral path has taken up the
+   clock offset. The large build starts at kp = 1, which pulls in about three times faster than
+   kp = 2, and the small build keeps kp = 2 because kp = 1 only adds jitter there. The dwell keeps
+   CMA off until the offset is inside the hold-in range. */
 static uint32_t timing_dwell(int p) {
   if (settings.dwell[2]) return settings.dwell[2];
-  return p == 128 ? 6000u : (p == 64 ? 3000u : 1000u);
+  return p == 32 ? 1000u : 3000u;
+}
+
+static uint32_t timing_kp(int p) {
+  if (cold_kp >= 0) return (uint32_t)cold_kp;
+  return p == 128 ? 1u : 2u;
 }
 
 /* Acquisition settings, written the way software programs the receiver */
@@ -473,7 +483,7 @@ static void program_receiver(acq_bench_t *b) {
   reg_write(b, MSL_CFG_MODE, (uint32_t)acq_format | (2u << 4));
   reg_write(b, MSL_CFG_ING, 8u | (8u << 8));
   for (k = 0; k < 4; k++) reg_write(b, MSL_CFG_SKEW(k), skew_code(tc->skew[k]));
-  reg_write(b, MSL_CFG_TIM, settings.tim_kp | (settings.tim_ki << 8));
+  reg_write(b, MSL_CFG_TIM, timing_kp(b->p) | (settings.tim_ki << 8));
   reg_write(b, MSL_CFG_EQ, settings.mu_cma | (settings.mu_rde << 8) | (settings.mu_dd << 16));
   reg_write(b, MSL_CFG_FRQ, settings.frq_kc | (settings.frq_kp << 8) | (settings.frq_ki << 16));
   reg_write(b, MSL_CFG_DMP_SCALE, 16u | (16u << 8) | (16u << 16) | (16u << 24));
@@ -732,9 +742,9 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
           r->acquire_symbols);
   acq_check(r->acquire_symbols <= ACQ_TARGET_SYMBOLS, what);
 
-  /* Shorten the timing step for relocks and commit the tracking gain, on request */
+  /* Shorten the timing step for relocks and commit the tracking gain */
   if (relock_dwell2 > 0) reg_write(b, MSL_SEQ_STEP(2), relock_dwell2 | (2 * relock_dwell2 << 16));
-  if (track_kp >= 0) {
+  if (track_kp >= 0 && (uint32_t)track_kp != timing_kp(b->p)) {
     uint32_t sf;
     reg_write(b, MSL_CFG_TIM, (uint32_t)track_kp | (settings.tim_ki << 8));
     sf = reg_read(b, MSL_SF_COUNT);
@@ -946,7 +956,7 @@ static int acq_override(acq_case_t *tc, const char *text) {
   else if (!strcmp(name, "draws")) acq_draws = (int)value;
   else if (!strcmp(name, "tau")) tc->timing_phase = value;
   else if (!strcmp(name, "format")) acq_format = (int)value;
-  else if (!strcmp(name, "kp")) settings.tim_kp = (uint32_t)value;
+  else if (!strcmp(name, "kp")) cold_kp = (int)value;
   else if (!strcmp(name, "ki")) settings.tim_ki = (uint32_t)value;
   else if (!strcmp(name, "mu_cma")) settings.mu_cma = (uint32_t)value;
   else if (!strcmp(name, "mu_rde")) settings.mu_rde = (uint32_t)value;

@@ -78,6 +78,15 @@ static pen_settings_t settings = {
     {0, 2000, 0, 8000, 4000, 4000, 0, 200, 0},
 };
 
+/* Proportional gain of the cold start, the build's own when negative. tim_kp above is the gain
+   after lock. */
+static int cold_kp = -1;
+
+static uint32_t timing_kp(int p) {
+  if (cold_kp >= 0) return (uint32_t)cold_kp;
+  return p == 128 ? 1u : 2u;
+}
+
 /* Twins and genies that stand in for units of the chain */
 typedef struct {
   int p;
@@ -726,7 +735,7 @@ static void program_receiver(pen_bench_t *b) {
   reg_write(b, MSL_CFG_MODE, (uint32_t)tc->fmt | ((uint32_t)tc->window_code << 4));
   reg_write(b, MSL_CFG_ING, 8u | (8u << 8));
   for (k = 0; k < 4; k++) reg_write(b, MSL_CFG_SKEW(k), skew_code(tc->skew[k]));
-  reg_write(b, MSL_CFG_TIM, settings.tim_kp | (settings.tim_ki << 8));
+  reg_write(b, MSL_CFG_TIM, timing_kp(b->p) | (settings.tim_ki << 8));
   reg_write(b, MSL_CFG_EQ, settings.mu_cma | (settings.mu_rde << 8) | (settings.mu_dd << 16));
   reg_write(b, MSL_CFG_FRQ, settings.frq_kc | (settings.frq_kp << 8) | (settings.frq_ki << 16));
   reg_write(b, MSL_CFG_DMP_SCALE, (uint32_t)tc->llr_scale * 0x01010101u);
@@ -736,7 +745,7 @@ static void program_receiver(pen_bench_t *b) {
   for (k = 1; k <= 8; k++) {
     uint32_t dwell = settings.dwell[k], timeout = settings.timeout[k];
     if (k == 2) {
-      dwell = b->p == 128 ? 6000u : (b->p == 64 ? 3000u : 1000u);
+      dwell = b->p == 32 ? 1000u : 3000u;
       timeout = 2 * dwell;
     }
     if (k == 6 && timeout == 0) timeout = (uint32_t)(5 * blocks + 400);
@@ -747,6 +756,18 @@ static void program_receiver(pen_bench_t *b) {
   reg_write(b, MSL_CMD, MSL_CMD_APPLY_NOW);
   run_cycles(b, 4);
   reg_write(b, MSL_CMD, MSL_CMD_START);
+}
+
+/* Shorten the timing step of a relock and commit the gain after lock, as the acquisition harness
+   does */
+static void program_tracking(pen_bench_t *b) {
+  uint32_t sf = 0;
+  reg_write(b, MSL_SEQ_STEP(2), 512u | (1024u << 16));
+  if (settings.tim_kp != timing_kp(b->p)) {
+    reg_write(b, MSL_CFG_TIM, settings.tim_kp | (settings.tim_ki << 8));
+    bench_apb(b, 0, MSL_SF_COUNT, 0, &sf);
+    reg_write(b, MSL_COMMIT_SF, sf + 2);
+  }
 }
 
 static pen_bench_t *bench_new(const pen_case_t *tc) {
@@ -852,6 +873,7 @@ static int pen_run(const pen_case_t *tc) {
   }
   printf("  first valid LLR %lld symbols after reset, settling %d superframes\n", acquired,
          tc->settle_superframes);
+  program_tracking(b);
   run_cycles(b, (long long)tc->settle_superframes * b->geom.blocks_per_sf);
 
   for (k = 0; k < tc->points; k++) {
@@ -975,7 +997,7 @@ static int pen_override(pen_case_t *tc, const char *text) {
   else if (!strcmp(name, "scale")) tc->llr_scale = (int)number;
   else if (!strcmp(name, "window")) tc->window_code = (int)number;
   else if (!strcmp(name, "mu_dd")) settings.mu_dd = (uint32_t)number;
-  else if (!strcmp(name, "kp")) settings.tim_kp = (uint32_t)number;
+  else if (!strcmp(name, "kp")) cold_kp = (int)number;
   else if (!strcmp(name, "ki")) settings.tim_ki = (uint32_t)number;
   else if (!strcmp(name, "kc")) settings.frq_kc = (uint32_t)number;
   else if (!strcmp(name, "fkp")) settings.frq_kp = (uint32_t)number;
