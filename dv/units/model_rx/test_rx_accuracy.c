@@ -26,7 +26,7 @@
 
 /* Settings of the locked receiver, as the top-level tests write them */
 #define RXA_MU_DD 8
-#define RXA_KC 3
+#define RXA_KC 6
 #define RXA_KP 1
 #define RXA_KI 3
 #define RXA_LOSS_N 4
