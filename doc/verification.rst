@@ -422,7 +422,7 @@ The regression runs a shorter version as ``model_rx_accuracy``.
      - ``msl_equalizer`` model in DD mode from the start taps, step code 8
      - ``msl_equalizer_float``, same mode and step
    * - Frequency
-     - ``msl_freq`` model in TRACK, KC = 3, KP = 4, KI = 8
+     - ``msl_freq`` model in TRACK, KC = 6, KP = 1, KI = 3
      - ``msl_freq_float``, same mode and gains
    * - Carrier recovery
      - ``msl_cpr`` model, A = 96. Its error port closes the equalizer loop.
@@ -1047,165 +1047,75 @@ between the copies are the update loop, output to the first output on new
 taps. The DD step code is set to 1 before, so a single changed error shows in
 the output.
 
-The last full run of ``make acquisition`` gave the figures below. Symbols
-are counted to the first valid LLR beat, from reset release for a cold start
-and from the forced loss for a relock. The BER is taken after the cold start.
-Model time is the processor time of one case.
+The large build starts its timing loop at a gain of kp = 1 with a
+3,000-cycle timing step, and software commits kp = 2 two superframes after
+the first valid LLR, which halves the NCO jitter. After the first lock the
+timing step of every build is shortened to 512 cycles, because the integral
+path keeps the clock through a loss of lock. The testbenches and both
+harnesses program this sequence.
 
-.. list-table::
+The last full run of ``make acquisition DRAWS=8`` passed all of its 360
+checks. Symbols are counted to the first valid LLR beat from reset release,
+and the BER is taken over four superframes from two superframes after lock.
+
+.. list-table:: Cold start over eight channel draws per offset, ``make acquisition DRAWS=8``
    :header-rows: 1
 
    * - Build
-     - Case
      - Offset
-     - Cold start
-     - Relock
-     - BER after lock
-     - Model time
+     - Fastest cold start
+     - Slowest cold start
+     - Slowest clock pull-in
+     - Worst BER after lock
+     - Worst NCO jitter (sample rms)
    * - large
-     - cold
      - -2.5 GHz
-     - 1,859,456
-     - 99,712
-     - 4.10e-3
-     - 30 s
+     - 1,466,240
+     - 1,482,624
+     - 422,656
+     - 1.84e-3
+     - 0.0045
    * - large
-     - cold
-     - 0 GHz
-     - 1,851,264
-     - 58,752
-     - 2.56e-3
-     - 28 s
+     - 0
+     - 1,466,240
+     - 1,507,200
+     - 326,912
+     - 1.60e-3
+     - 0.0041
    * - large
-     - cold
      - +2.5 GHz
-     - 1,851,264
-     - 50,560
-     - 2.35e-3
-     - 27 s
-   * - large
-     - signal
-     - -2.5 GHz
-     - 1,859,456
-     - 1,589,632
-     - 4.10e-3
-     - 48 s
-   * - large
-     - timing
-     - -2.5 GHz
-     - 1,859,456
-     - 1,662,336
-     - 4.10e-3
-     - 44 s
-   * - large
-     - clock
-     - +1.0 GHz
-     - 1,851,264
-     - not run
-     - 2.90e-3
-     - 33 s
-   * - large
-     - drift
-     - 0 GHz
-     - 1,851,264
-     - not run
-     - 2.60e-3
-     - 26 s
-   * - large
-     - slips
-     - 0 GHz
-     - 1,851,264
-     - not run
-     - 2.56e-3
-     - 26 s
-   * - large
-     - exchanged
-     - 0 GHz
-     - 1,867,648
-     - not run
-     - 2.40e-3
-     - 20 s
+     - 1,466,240
+     - 1,490,816
+     - 309,632
+     - 1.85e-3
+     - 0.0075
    * - small
-     - cold
      - -2.5 GHz
      - 671,360
-     - 41,664
-     - 2.45e-3
-     - 12 s
-   * - small
-     - cold
-     - 0 GHz
-     - 671,360
-     - 49,856
-     - 2.45e-3
-     - 11 s
-   * - small
-     - cold
-     - +2.5 GHz
-     - 687,744
-     - 41,664
-     - 2.16e-3
-     - 11 s
-   * - small
-     - signal
-     - -2.5 GHz
-     - 671,360
-     - 595,584
-     - 2.45e-3
-     - 19 s
-   * - small
-     - timing
-     - -2.5 GHz
-     - 671,360
-     - 664,704
-     - 2.45e-3
-     - 19 s
-   * - small
-     - clock
-     - +1.0 GHz
      - 695,936
-     - not run
-     - 6.42e-2
-     - 13 s
+     - 203,264
+     - 1.67e-3
+     - 0.0119
    * - small
-     - drift
-     - 0 GHz
+     - 0
      - 671,360
-     - not run
-     - 2.30e-3
-     - 9 s
+     - 712,320
+     - 246,464
+     - 1.88e-3
+     - 0.0075
    * - small
-     - slips
-     - 0 GHz
+     - +2.5 GHz
      - 671,360
-     - not run
-     - 2.45e-3
-     - 11 s
-   * - small
-     - exchanged
-     - 0 GHz
      - 704,128
-     - not run
-     - 3.48e-3
-     - 11 s
+     - 544,960
+     - 1.80e-3
+     - 0.0130
 
-Every check passed except two BER checks. The small-build ``clock`` case
-(-20 ppm with a static timing phase) locks with a BER of 6.42e-2. With
-another channel draw the BER over successive groups of four superframes fell
-from 4.4e-2 to 6.8e-3 within 28 superframes, on both polarizations alike,
-and the same draw at +20 ppm gave 4.4e-3 at once. The large-build ``signal``
-case had 6,545 bit errors in 62,992 bits after its relock. A run of the same
-case that forced the loss eight superframes later relocked with a BER of
-3.5e-3. The BER just after lock therefore depends on the draw and on where
-the loss falls. A small-build timing dwell of 4,500 cycles instead of 3,000
-cured the ``clock`` case but gave 6.41e-2 and 1.35e-2 in the cold cases at
--2.5 and +2.5 GHz. In the failing ``clock`` run the frequency word entered
-TRACK at 503,072 (546,133 is +1 GHz) and rose by about 2,000 per 1,300
-cycles, while the DD taps of the equalizer rotated with the residual offset.
-With the longer dwell it entered at 554,784 and the BER was 2.4e-3 at once.
-The whole run took 798 s wall and 408 s of processor time.
-A relock through the timing step (after loss of signal or a timing range
-error) repeats most of the cold start, so it takes nearly as long. The
-equalizer update loop of the ``clock`` case was 53 cycles in the large build
-and 54 in the small build. The top-level RTL flow against the chained model
-has not been written.
+In the same run a relock after loss of signal took 873,344 symbols large and
+439,680 small, a relock after a timing range error 921,472 and 492,416, and a
+relock after loss of frame 50,560 to 66,944 and 33,472 to 41,664. The
+small-build ``clock`` case (-20 ppm with a static timing phase) locked with a
+BER of 1.83e-3, and the large-build relock after loss of signal with
+1.59e-3. Before the frequency unit tracked on pilot pairs inside a block,
+these two cases gave 6.42e-2 and 0.104, because the word handed over to
+tracking was tens of MHz off and the loop removed it only slowly.

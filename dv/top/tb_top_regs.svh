@@ -311,7 +311,7 @@ task automatic map_sweep();
                   $sformatf("%s reads %h after reset, %h expected", name, rdata, reset_value));
     if (tb_map_shadow(i)) begin
       apb_timed(-1, 1'b0, offset + map_value("STG_OFFSET"), 0, 4'h0, rdata, err);
-      expect_that(!err && rdata == 0, $sformatf("staging copy of %s reads %h after reset",
+      expect_that(!err && rdata == reset_value, $sformatf("staging copy of %s reads %h after reset",
                                                 name, rdata));
     end
   end
@@ -340,7 +340,8 @@ task automatic map_sweep();
       apb_timed(-1, 1'b1, offset, 32'hA55A_3CC3, 4'b1010, rdata, err);
       read_expect(offset, 32'hA5A5_3C3C & mask, {name, " bytes 1 and 3 added"});
       if (tb_map_shadow(i))
-        read_expect(offset + map_value("STG_OFFSET"), 0, {name, " staging copy before a commit"});
+        read_expect(offset + map_value("STG_OFFSET"), reset_value,
+                    {name, " staging copy before a commit"});
       write_expect(offset, reset_value, 1'b0, name);
     end else if (kind == MAP_RO) begin
       apb_timed(-1, 1'b0, offset, 0, 4'h0, earlier, err);
@@ -354,7 +355,7 @@ task automatic map_sweep();
     if (tb_map_shadow(i)) begin
       int offset = tb_map_offset(i) + map_value("STG_OFFSET");
       write_expect(offset, -1, 1'b1, {tb_map_name(i), " staging copy is read-only"});
-      read_expect(offset, 0, {tb_map_name(i), " staging copy after a refused write"});
+      read_expect(offset, tb_map_reset(i), {tb_map_name(i), " staging copy after a refused write"});
     end
   end
 

@@ -842,7 +842,7 @@ module tb_ctrl;
 
     // Staging set has not moved
     for (int i = 0; i < entries; i++) begin
-      if (msl_hdr_name(i).substr(0, 3) == "STG_") reg_check(msl_hdr_offset(i), 32'd0);
+      if (msl_hdr_name(i).substr(0, 3) == "STG_") reg_check(msl_hdr_offset(i), msl_hdr_reset(i));
     end
 
     // Build parameters
