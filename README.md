@@ -114,9 +114,10 @@ the whole localparam set of its build, so unused parameters are waived.
 | Top-level reset and backpressure | core reset alone and bus reset alone in mid-traffic, each with an access in the first cycle after release, and TREADY low for one cycle, in a burst and at TLAST, bit-exact with the model | `top_reset_core_large`, `top_reset_bus_large`, `top_backpressure_large` and their P = 32 twins, `make test` |
 | Equalizer update loop | 45 cycles large, 46 small, 48 at P = 32 (limit 64) | `eq_dd_*`, `make test` |
 | Equalizer update loop, output block to first output on new taps, chained model | 53 cycles large, 54 small (limit 64), 56 at P = 32 from an earlier run | `make acquisition` |
-| Cold start of the chained model, +2.5 GHz, 20 ppm, every impairment | 1,851,264 symbols large, 687,744 small (limit 2,000,000), BER after lock 2.35e-3 and 2.16e-3 | `acquire_large`, `acquire_small`, `make test` |
-| Relock after a timing range error, chained model, -2.5 GHz | 1,662,336 symbols large, 664,704 small (limit 2,000,000) | `acquire_range_large`, `acquire_range_small`, `make test` |
-| Cold start with X and Y exchanged by the channel, chained model | 1,867,648 symbols large, 704,128 small, BER after lock 2.40e-3 and 3.48e-3 | `acquire_exchanged_large`, `acquire_exchanged_small`, `make test` |
+| Cold start of the chained model over 8 channel draws at -2.5, 0 and +2.5 GHz, 20 ppm, every impairment | large 1,466,240 to 1,507,200 symbols, small 671,360 to 712,320 (limit 2,000,000); worst BER after lock 1.85e-3 large, 1.88e-3 small | `make acquisition` |
+| Relock of the chained model at -2.5 GHz | after loss of signal 873,344 symbols large, 439,680 small; after a timing range error 921,472 large, 492,416 small; after loss of frame 50,560 to 66,944 large, 33,472 to 41,664 small | `make acquisition` |
+| Cold start of the chained model, +2.5 GHz, and with X and Y exchanged by the channel | 1,466,240 symbols large, 687,744 and 671,360 small; BER after lock 1.47e-3 and 1.51e-3 large, 1.56e-3 and 1.54e-3 small | `acquire_large` (`make test`), `acquire_small`, `acquire_exchanged_*` (`make regress`) |
+| Receiver penalty against AWGN theory at BER 1e-3, whole chained model, AWGN and 200 kHz phase noise, A = 96 (budget 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM) | QPSK 0.20 dB large, 0.23 dB small; 16QAM 0.56 dB large, 0.74 dB small; each with the BER below 1e-5 at 13.5 dB (QPSK) and 21 dB (16QAM); 64QAM 1.43 dB at 1e-2 and a floor near 2e-3; 32QAM no lock (see the known issues) | `make penalty PENALTY_ARGS="--channels phase"` |
 | Top-level cold start on the impaired channel (dispersion at the full span, polarization rotation, skew, +20 ppm, 200 kHz, Es/N0 near BER 1e-3) | small build 695,936, 695,936 and 720,512 symbols at -2.5, 0 and +2.5 GHz, large build 1,924,992 symbols at +2.5 GHz (limit 2,000,000); relock after a forced loss of frame 41,664, 33,472 and 41,664 symbols small, 58,752 large; BER after lock 2.52e-3, 2.95e-3 and 3.49e-3 small, 1.07e-2 large (see the known issues); every LLR and unit boundary equal to the chained model | `top_acquire_minus_small`, `top_acquire_zero_small` (`make regress`), `top_acquire_small`, `top_acquire_large` (`make test`) |
 | Top-level timing loop at +20 and -20 ppm with a static timing phase of 0.4 sample, small build, +1 GHz | clock offset left after the integral path 0.112 and 0.015 ppm, NCO delay within -2 to 50 and -1 to 61 for the whole run, no range error | `top_acquire_clock_plus_small`, `top_acquire_clock_minus_small`, `make regress` |
 | Reconfiguration at a named superframe, BER of the superframe after the boundary over the steady state (limit 1.5) | format 1.062, window 0.907, bank 1.202 at P = 32; format 1.135, window 0.979, bank 1.236 small; format 1.213, window 0.957, bank 1.146 large; at +2.5 and -2.5 GHz, with the bank written with the delay-keeping phase, format 1.127 and 1.124 and bank 1.232 and 1.271 small, format 1.177 and 1.278 and bank 1.156 and 1.171 large; each over 62,992 bits after the boundary against 503,936 in the steady state, QPSK to 16QAM at Es/N0 16 dB, with cancel, apply-now and a saturation burst across a bank swap in the same runs | `top_reconfig_*`, `make test` |
@@ -125,7 +126,7 @@ the whole localparam set of its build, so unused parameters are waived.
 | Equalizer update loop at the top level, from the output block whose error updates the taps to the first output on the new taps | 53 cycles large, 54 small, 56 at P = 32 (limit 64), each equal to the specified figure, 17 of them from error to output | `top_loops_converge_large`, `top_loops_converge_small`, `top_loops_converge_p32`, `make test` |
 | Registers at the top level | every register of the map through the C header, PSLVERR cases, interrupt set, mask and clear, access in the first cycle after each reset, equal to the model | `top_regs_p32`, `top_regs_small`, `top_regs_large`, `make test` |
 | Monitor counters at the top level | pilot errors equal to the pilots the channel inverted, drops, saturation, loss of lock, relock, timeout, alignment and slip counts equal to the run's events, and every EVM sum equal to the model over the specified interval | `top_monitor_p32`, `top_monitor_small`, `top_monitor_large`, `make test` (known failures for the EVM SNR) |
-| QPSK through the whole receiver on the acceptance channel, after 4,096 blocks of decision-directed convergence | BER 4.2e-3 large at Es/N0 9 dB (theory 2.4e-3, 0.59 dB from it) over 251,968 bits, 3.13e-3 at P = 32 at 10 dB (theory 7.8e-4, 1.27 dB) over 94,488 bits, RTL and model equal bit for bit, latency 134 and 125 cycles | `top_fmt_qpsk_large`, `top_fmt_qpsk_p32`, `make test` |
+| QPSK and 16QAM through the whole receiver at P = 32 on the acceptance channel, after 4,096 blocks of decision-directed convergence | QPSK BER 1.21e-3 at Es/N0 10 dB (theory 7.8e-4), 16QAM 1.81e-3 at 17 dB (1.01 dB from theory), RTL and model equal bit for bit | `top_fmt_qpsk_p32` (`make test`), `top_fmt_qam16_p32` (`make regress`) |
 | CPR fixed-point penalty against its floating-point twin | at most 0.09 dB at BER 1e-2, every format, A = 96, 200 kHz | `model_cpr_accuracy`, `make test` |
 | Receiver model penalty against its floating-point twin, equalizer to LLRs, A = 96, 200 kHz | at most 0.21 dB at BER 1e-2 (32QAM, large build), every format in both builds (limit 0.3), from 40 scored superframes per Es/N0 point after 8,192 blocks of convergence (1.26 million bits per point for QPSK, 2.52 million for 16QAM, 3.15 million for 32QAM and 3.78 million for 64QAM), each BER with its 95% Wilson interval | `make accuracy` |
 | FFT against NumPy at N = 128 | worst error 1.34 LSB, rms 0.39 (bound 8.45 and 1.0) | `fft_p32`, `make test` |
@@ -396,98 +397,91 @@ No end-to-end run of the fixed scheduler has been made.
 
 ## Known issues
 
-- The higher-order formats do not reach their BER at the top level. Every
-  run agrees with the chained model on every LLR and unit boundary, so this is
-  the receiver as specified and programmed, not an RTL fault. At P = 32,
-  `top_fmt_qam16_p32` has a BER of 1.46e-2 at Es/N0 17 dB (theory 5.8e-4),
-  `top_fmt_qam64_p32` 0.132 at 23 dB, and `top_fmt_qam32_p32` finds no
-  frame within 2,000,000 symbols at 20 dB. At 16 dB 16QAM reaches 5.24e-2
-  small and 1.08e-2 large (theory 1.8e-3), 32QAM at 19 dB reaches 0.21
-  small, and 32QAM and 64QAM find no frame within 2,000,000 symbols in the
-  large build. `top_fmt_qpsk_small` locks at 9 dB with a BER of about 0.2
-  and loses lock after 512 blocks, while the same flow passes in the large
-  build and at P = 32. The chained model shows the same
-  floor on a channel with AWGN alone: a single case of the acquisition
-  harness of `make acquisition` (`acquire P case format=F esn0=E linewidth=0
-  cd=0 ppm=0 theta=0 relock=0`) gives 16QAM at 22 dB a BER of 5.4e-4 large
-  and 2.4e-3 small, and QPSK at 14 dB 2.4e-5 large and 2.1e-4 small, where
-  theory is below 1e-6. The formats flow and the accuracy sweep differ in
-  the front end (ingest, timing loop and dispersion unit in the loop) and in
-  the time given to converge, so the timing loop and the slow decision-directed
-  convergence are the suspects. The formats flow accepts a BER up to the
-  theory at 1.0 dB below the run's Es/N0 plus 4 sigma. That allowance is the
-  testbench's, because the specification bounds only the fixed-point loss
-  against the floating-point twin (0.3 dB).
-- The monitor's EVM SNR levels off at 16 to 18.5 dB in every format, 1.2 to
-  9.5 dB below the decision-directed SNR of an ideal receiver at all but the
-  lowest Es/N0 of each format (`top_monitor_p32`, `top_monitor_small`,
-  `top_monitor_large`), against
-  a tolerance of 0.5 dB that the testbench states (the 0.3 dB fixed-point
-  budget plus the spread of the error sum) and the specification does not
-  give. The sums agree with the model exactly, so the floor is that of the
-  previous item.
-- After a commit from QPSK to 32QAM on a noise-free channel, 10 to 30% of
-  the 32QAM payload symbols of the first two superframes carry bit errors,
-  with or without slips in the switch superframe (`top_slip_switch_*`). The
-  slips in that superframe are corrected and counted correctly.
-- A bank change that moves residual dispersion from the equalizer into the
-  bank makes the equalizer re-adapt. At P = 32 the BER ratio of the
-  superframe after the change is 1.126 for one sample of residual moved,
-  1.669 for two (`top_reconfig_residual2_p32`) and 4.317 for four
-  (`top_reconfig_residual4_p32`), against 1.5. The registered reconfiguration
-  tests move one sample. The specification does not bound the residual that
-  a bank change may move.
-- The convergence flow (`top_loops_converge_*`) measures the update loop
-  and then fails. 16,000 cycles after lock at +1 GHz the frequency word is
-  still 34.3 MHz from the channel's offset in the large build, against a
-  1 MHz limit that the testbench sets and the specification does not give
-  (0.9 MHz small). In the small build and at P = 32 the flow goes on to a
-  carrier drift of 1e12 Hz/s, during which the frequency word runs away by
-  more than 1 GHz and the stream stops. This points at the frequency
-  unit's tracking, already the suspect of the BER after lock below.
-- `top_loops_cd_edge_p32` (`make regress`) does not relock within 2,000,000
-  symbols after a carrier step from 0 to +2.5 GHz with full-span dispersion,
-  and a P = 32 cold start at -2.5 GHz also failed to find the frame, so the
-  P = 32 relock cases run at -1 GHz. The delay-tracking check of that case
-  was not reached.
-- The BER right after lock misses the testbench's 1e-2 in two top-level
-  acquisition runs. `top_acquire_large` (+2.5 GHz, +20 ppm) locks in
-  1,924,992 symbols, 4% inside the target, and relocks in 58,752, with a BER
-  of 1.07e-2 over four superframes from two superframes after lock (2.6e-3
-  after the relock). `top_acquire_plus_small` (`make regress`, another
-  channel draw) locks in 695,936 symbols with 2.51e-2 (7.3e-3 after the
-  relock). The large-build sweep of `make regress` (-2.5 and 0 GHz, both
-  clock cases) and every full-width case of `top_loops_*` in it have not
-  been run.
-- `cpr_pairs_small` agrees with the model on every block, but one short 32QAM
-  segment at A = 32 reaches an error-to-reference ratio of 0.0217 against the
-  testbench limit of 0.02, which is not a figure of the specification. The
-  floating-point twin reaches 0.0214 on the same blocks.
-- The tests above are in `dv/known_failures.list`. They run in `make test`
-  and do not fail it.
-- `.ci/run` does not fit 120 minutes on a 2-core machine. On 8 otherwise idle
-  cores it took 3,304 s and 20,755 processor seconds, of which the testbench
-  builds took 8,730 and the mutants 2,726, with a peak of 4.4 GB in one
-  process. On 2 cores that takes at least 173 minutes, so a 2-core run was
-  not tried. The three top-level testbench builds take 4,646 processor
-  seconds of it, because Verilator 5.052 compiles the FFT cores flat in
-  every testbench that contains them, and the top-level runs take most of the
-  rest.
-- The large build acquires with a 7% margin (1.85 to 1.87 million symbols
-  against 2,000,000), because the timing loop cannot hold a 20 ppm offset
-  until the integral path has pulled in. A relock through the timing step,
-  after loss of signal or a timing range error, repeats most of that and
-  takes 1.59 to 1.66 million symbols.
-- The BER in the first superframes after lock depends on the channel draw,
-  and `make acquisition` fails two of its BER checks (limit 1e-2). The small
-  build at -20 ppm with a static timing phase (`clock`) locks with a BER of
-  6.42e-2, which settles below 1e-2 only after some 20 superframes. The
-  large build once relocked after loss of signal with a BER of 0.104, and the
-  same case with the loss eight superframes later gave 3.5e-3. In the `clock`
-  case the frequency word enters the pilot-aided tracking at 503,072 against
-  546,133 for +1 GHz, and the tracking removes the error only slowly while
-  the equalizer taps rotate to follow it. The frequency unit's hand-over from
-  the coarse estimate is therefore the first suspect.
+- 32QAM does not acquire from a cold start. In the chained model no valid
+  LLR comes within 3,000,000 symbols at 25 dB in either build, with KC 6 or
+  10 and at 0 or +2.5 GHz (`make penalty`, and the acquisition harness with
+  `format=2`). The coarse fourth-power estimate hands over a word that is
+  hundreds of MHz off (the fourth moment of 32QAM is 0.19 of its squared
+  energy, against 0.68 for 16QAM), and the frame step times out. With the
+  carrier offset removed by a genie, 32QAM locked at once in the penalty
+  harness. A switch into 32QAM from a locked format is not affected. The
+  specification does not yet say how 32QAM acquires, and
+  `top_acquire_qam32_p32` fails.
+- 64QAM in the large build converges, but its BER levels off near 2e-3
+  above 24 dB (`make penalty`: 1.43 dB from theory at BER 1e-2 on the phase
+  channel, 1e-3 not reached, against a budget of 1.5 dB at 1e-3). The
+  level stays the same with the equalizer, the front end and the carrier
+  recovery replaced by their floating-point twins and with the carrier offset
+  removed by a genie. A window of A = 256 instead of 96 lowers it four times
+  on AWGN, which points to the self-noise of the phase estimate on 64QAM, as
+  was found for 32QAM. This has not been confirmed.
+- The top-level tests of the dense formats have not been rerun at full width
+  since the fixes of this landing (the Gram-Schmidt rounding, the frequency
+  tracking, the 32QAM lift, the 64QAM CMA step and the format gain of the
+  equalizer), so `top_fmt_*_small`, `top_fmt_*_large`, the full-width
+  `top_switch_*`, `top_acquire_qam*`, `top_taps_*` and `top_monitor_*` runs,
+  and `top_acquire_large` stay listed. At P = 32 `top_fmt_qpsk_p32` (BER
+  1.21e-3 at 10 dB) and `top_fmt_qam16_p32` (1.81e-3 at 17 dB, 1.01 dB from
+  theory) now pass.
+- The monitor's EVM SNR levelled off at 16 to 18.5 dB in every format before
+  the floor was removed (`top_monitor_*`). The specification now gives its
+  tolerance (0.5 dB above, and the format's penalty budget plus 0.5 dB below,
+  the SNR that an ideal receiver measures), but the testbench still checks
+  its own symmetric 0.5 dB.
+- After a commit from QPSK to 32QAM on a clean channel, bit errors remain in
+  the first superframes of 32QAM (`top_slip_switch_*`). Three causes were
+  found and fixed: the ingest's truncated Gram-Schmidt step, the 32QAM
+  estimator self-noise of the carrier recovery (inner ring now lifted by three
+  bits), and the equalizer's gain, which now scales by the ratio of the grid
+  rms values at the commit block. The slips in that superframe are corrected
+  and counted correctly.
+- A bank change that moves more than one sample of residual dispersion from
+  the equalizer into the bank misses the reconfiguration target (BER ratio
+  1.669 for two samples, `top_reconfig_residual2_p32`, and 4.317 for four,
+  `top_reconfig_residual4_p32`, against 1.5). The specification now limits a
+  bank change to one sample and tells you to split a larger move. A larger
+  decision-directed step after the change makes it worse.
+- `top_loops_converge_p32` measures the update loop and the frequency word
+  (0.33 MHz from the channel after lock, largest error 2.02 MHz during a
+  drift of 1e12 Hz/s), and then fails because it counts no payload bits
+  during the drift. This was not looked into.
+- At a carrier drift of 1e12 Hz/s the frequency loop lags by 291 units
+  (2^-24 turn per symbol) large and 583 small, over the 256-unit residual
+  bound, which holds up to 8.8e11 and 4.4e11 Hz/s. A drift integrator in the
+  loop filter would remove the lag.
+- In the small build the frequency word wanders by 198 to 447 units rms at
+  22.5 dB, above the 256-unit bound that the specification states at the
+  64QAM reference point. The small build has no 64QAM.
+- QPSK is not clipped in the hold phase of the frequency loop, because its
+  healthy readings fill the detector range at its lowest Es/N0, so one
+  corrupted QPSK estimate can still move the word by up to 8,192 units.
+- The equalizer's phase pin holds the sum of the two row phases, so a phase
+  bias on one polarization only turns the rows apart at half its size. No
+  test applies unequal biases.
+- `top_taps_p32` measured the common tap phase turning by up to 0.15 rad per
+  131,072 symbols after lock, always in the same direction, before the phase
+  pin was added. The chained model now holds it within 1.3 degrees, and the
+  test has not been rerun.
+- `top_loops_cd_edge_p32` does not relock within 2,000,000 symbols after a
+  carrier step from 0 to +2.5 GHz with full-span dispersion. The P = 32
+  build runs at 15.36 GBd, where 2.5 GHz is outside the coarse estimator's
+  range of 0.125 turn per symbol, so its relock cases run at -1 GHz and its
+  dense cold starts at +1.25 GHz.
+- Every test of the new format-switch, dense cold start and tap-phase flows
+  in the small and large builds (`top_switch_*_small`, `top_switch_*_large`,
+  `top_acquire_qam*_small`, `top_acquire_qam*_large`, `top_taps_small`,
+  `top_taps_large`) is registered in `make regress` and has not been run.
+- `model_rx_accuracy` passes with the small-build 32QAM penalty at 0.295 dB
+  against 0.3 dB, because both chains level off near 24 dB at BER 1e-2. The
+  whole-chain accuracy of `make accuracy` has been measured only on the tree
+  before the fixes of this landing, where it failed for every format but
+  large-build QPSK.
+- In the small build one channel draw in eight at +/-2.5 GHz shows an NCO
+  jitter of 0.013 sample rms, against at most 0.0089 before the frequency
+  change. The timing settings of the small build did not change, and this was
+  not looked into.
+- The tests above are in `dv/known_failures.list`. They run in `make test` or
+  `make regress` and do not fail either.
 - `make synth` times every module of both builds except the FFT stages, the
   FFT cores and `msl_top`, which hold only the wires between their lanes, so
   those wires and the FFT-core side of `msl_cdc` have no timing figure. The
@@ -504,14 +498,17 @@ No end-to-end run of the fixed scheduler has been made.
   not built.
 - No P = 32 test can kill m24, because a P = 32 block holds one sub-block,
   so its row builds the small frame testbench.
-- The whole-model accuracy starts at the equalizer input. Ingest, timing and
-  dispersion compensation are not in that chain, so their rounding is not
-  part of the figure.
 - slang `-Weverything` reports sign-conversion and mixed-width warnings in
   several units. Lint runs slang with `-Wextra`.
 - The RAM macro models return old data when a read and a write hit the same
   word on one edge, because the macro libraries do not specify it.
 - Only 6 bits of the timing phase reach the interpolator (1/64 sample).
+  When the phase dithers across a step the timing error reaches 1/128
+  sample, about 0.03 dB for 16QAM at 22 dB and 0.1 dB for 64QAM at 27 dB by
+  estimate.
+- `make synth` has not been run on the modules changed in this landing, and
+  the control paths of `msl_cpr_cov` now compare, shift and clamp before the
+  add of the covariance terms.
 - The CPR window checks the epoch by parity, so it is exact only when commits
   are at least 8 sub-blocks apart, which the commit controller guarantees.
 - The pilot vote sees only the net turn between pilots, so two slips in one
