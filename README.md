@@ -434,13 +434,14 @@ No end-to-end run of the fixed scheduler has been made.
   tolerance (0.5 dB above, and the format's penalty budget plus 0.5 dB below,
   the SNR that an ideal receiver measures), but the testbench still checks
   its own symmetric 0.5 dB.
-- After a commit from QPSK to 32QAM on a clean channel, bit errors remain in
-  the first superframes of 32QAM (`top_slip_switch_*`). Three causes were
-  found and fixed: the ingest's truncated Gram-Schmidt step, the 32QAM
+- After a commit from QPSK to 32QAM on a clean channel, 10 to 30% of the
+  32QAM symbols of the first two superframes carried bit errors. Three causes
+  were found and fixed: the ingest's truncated Gram-Schmidt step, the 32QAM
   estimator self-noise of the carrier recovery (inner ring now lifted by three
   bits), and the equalizer's gain, which now scales by the ratio of the grid
-  rms values at the commit block. The slips in that superframe are corrected
-  and counted correctly.
+  rms values at the commit block. `top_slip_switch_p32` now passes, with the
+  slips of that superframe corrected and counted. `top_slip_switch_small` and
+  `top_slip_switch_large` have not been rerun and stay listed.
 - A bank change that moves more than one sample of residual dispersion from
   the equalizer into the bank misses the reconfiguration target (BER ratio
   1.669 for two samples, `top_reconfig_residual2_p32`, and 4.317 for four,
