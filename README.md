@@ -426,7 +426,7 @@ No end-to-end run of the fixed scheduler has been made.
   tracking, the 32QAM lift, the 64QAM CMA step and the format gain of the
   equalizer), so `top_fmt_*_small`, `top_fmt_*_large`, the full-width
   `top_switch_*`, `top_acquire_qam*`, `top_taps_*` and `top_monitor_*` runs,
-  and `top_acquire_large` stay listed. At P = 32 `top_fmt_qpsk_p32` (BER
+  and `top_acquire_large` and `top_acquire_plus_small` stay listed. At P = 32 `top_fmt_qpsk_p32` (BER
   1.21e-3 at 10 dB) and `top_fmt_qam16_p32` (1.81e-3 at 17 dB, 1.01 dB from
   theory) now pass.
 - The monitor's EVM SNR levelled off at 16 to 18.5 dB in every format before
