@@ -429,11 +429,13 @@ No end-to-end run of the fixed scheduler has been made.
   and `top_acquire_large` and `top_acquire_plus_small` stay listed. At P = 32 `top_fmt_qpsk_p32` (BER
   1.21e-3 at 10 dB) and `top_fmt_qam16_p32` (1.81e-3 at 17 dB, 1.01 dB from
   theory) now pass.
-- The monitor's EVM SNR levelled off at 16 to 18.5 dB in every format before
-  the floor was removed (`top_monitor_*`). The specification now gives its
-  tolerance (0.5 dB above, and the format's penalty budget plus 0.5 dB below,
-  the SNR that an ideal receiver measures), but the testbench still checks
-  its own symmetric 0.5 dB.
+- The monitor's EVM SNR fails its tolerance for 32QAM. At P = 32 after the
+  fixes of this landing it is within 0.6 dB of the ideal receiver for QPSK
+  and 16QAM, but 2.5 to 3.0 dB below it for 32QAM and 0.7 to 3.0 dB below
+  for 64QAM (`top_monitor_p32`). The specification allows 0.5 dB above and
+  the format's penalty budget plus 0.5 dB below, where theory gives a BER of
+  1e-4 to 1e-2, and the testbench now checks exactly that. The small and
+  large builds have not been rerun.
 - After a commit from QPSK to 32QAM on a clean channel, 10 to 30% of the
   32QAM symbols of the first two superframes carried bit errors. Three causes
   were found and fixed: the ingest's truncated Gram-Schmidt step, the 32QAM
