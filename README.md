@@ -117,6 +117,7 @@ the whole localparam set of its build, so unused parameters are waived.
 | Cold start of the chained model over 8 channel draws at -2.5, 0 and +2.5 GHz, 20 ppm, every impairment | large 1,466,240 to 1,507,200 symbols, small 671,360 to 712,320 (limit 2,000,000); worst BER after lock 1.85e-3 large, 1.88e-3 small | `make acquisition` |
 | Relock of the chained model at -2.5 GHz | after loss of signal 873,344 symbols large, 439,680 small; after a timing range error 921,472 large, 492,416 small; after loss of frame 50,560 to 66,944 large, 33,472 to 41,664 small | `make acquisition` |
 | Cold start of the chained model, +2.5 GHz, and with X and Y exchanged by the channel | 1,466,240 symbols large, 687,744 and 671,360 small; BER after lock 1.47e-3 and 1.51e-3 large, 1.56e-3 and 1.54e-3 small | `acquire_large` (`make test`), `acquire_small`, `acquire_exchanged_*` (`make regress`) |
+| Format switch of every ordered pair of formats at P = 32, BER of the superframe after the boundary over the new format's steady state (limit 1.5), Es/N0 where theory gives the new format a BER near 2e-3 | 0.918 to 1.239 in all 12 pairs, and 1.010 with a quadrant slip in the switch superframe; no loss of lock, every beat's format field and unused slot as sent, every LLR equal to the model. The steady state of 32QAM (4.8e-2 to 5.4e-2 at 19 dB, theory 3.3e-3) and 64QAM (1.3e-2 at 22 dB, theory 1.75e-3) is far above theory, so those ratios compare against a floor | `top_switch_*_p32`, `top_switch_slip_p32` (`make regress`) |
 | Receiver penalty against AWGN theory at BER 1e-3, whole chained model, AWGN and 200 kHz phase noise, A = 96 (budget 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM) | QPSK 0.20 dB large, 0.23 dB small; 16QAM 0.56 dB large, 0.74 dB small; each with the BER below 1e-5 at 13.5 dB (QPSK) and 21 dB (16QAM); 64QAM 1.43 dB at 1e-2 and a floor near 2e-3; 32QAM no lock (see the known issues) | `make penalty PENALTY_ARGS="--channels phase"` |
 | Top-level cold start on the impaired channel (dispersion at the full span, polarization rotation, skew, +20 ppm, 200 kHz, Es/N0 near BER 1e-3) | small build 695,936, 695,936 and 720,512 symbols at -2.5, 0 and +2.5 GHz, large build 1,924,992 symbols at +2.5 GHz (limit 2,000,000); relock after a forced loss of frame 41,664, 33,472 and 41,664 symbols small, 58,752 large; BER after lock 2.52e-3, 2.95e-3 and 3.49e-3 small, 1.07e-2 large (see the known issues); every LLR and unit boundary equal to the chained model | `top_acquire_minus_small`, `top_acquire_zero_small` (`make regress`), `top_acquire_small`, `top_acquire_large` (`make test`) |
 | Top-level timing loop at +20 and -20 ppm with a static timing phase of 0.4 sample, small build, +1 GHz | clock offset left after the integral path 0.112 and 0.015 ppm, NCO delay within -2 to 50 and -1 to 61 for the whole run, no range error | `top_acquire_clock_plus_small`, `top_acquire_clock_minus_small`, `make regress` |
@@ -413,6 +414,10 @@ No end-to-end run of the fixed scheduler has been made.
   harness. A switch into 32QAM from a locked format is not affected. The
   specification does not yet say how 32QAM acquires, and
   `top_acquire_qam32_p32` fails.
+- 32QAM after a switch from a locked format runs at a BER of 4.8e-2 to
+  5.4e-2 at 19 dB at P = 32 (theory 3.3e-3, `top_switch_*_qam32_p32`), a
+  floor of the same kind as that of 64QAM below, which `make penalty` cannot
+  measure while 32QAM does not acquire.
 - 64QAM in the large build converges, but its BER levels off near 2e-3
   above 24 dB (`make penalty`: 1.43 dB from theory at BER 1e-2 on the phase
   channel, 1e-3 not reached, against a budget of 1.5 dB at 1e-3). The
@@ -420,7 +425,9 @@ No end-to-end run of the fixed scheduler has been made.
   recovery replaced by their floating-point twins and with the carrier offset
   removed by a genie. A window of A = 256 instead of 96 lowers it four times
   on AWGN, which points to the self-noise of the phase estimate on 64QAM, as
-  was found for 32QAM. This has not been confirmed.
+  was found for 32QAM. This has not been confirmed. A 64QAM cold start at
+  P = 32 locks in 282,336 symbols with a BER of 1.22e-2 after lock, over the
+  testbench's 1e-2 (`top_acquire_qam64_p32`).
 - The top-level tests of the dense formats have not been rerun at full width
   since the fixes of this landing (the Gram-Schmidt rounding, the frequency
   tracking, the 32QAM lift, the 64QAM CMA step and the format gain of the
