@@ -361,6 +361,9 @@ static int rxa_run(int p, int fmt, double esn0_db, int warmup_blocks, int superf
     }
     eq_in.cdc_tag = feq_in.cdc_tag = tag;
 
+    /* Load the start taps with the commit, as the sequencer does, so they are not scaled by a format gain */
+    eq_in.seq_eq_init = feq_in.seq_eq_init = (cycle == 0);
+
     /* Step the fixed chain, every unit fed from the registered outputs of this cycle */
     msl_equalizer_peek(eq, 1, &eq_out);
     msl_freq_peek(freq, 1, &freq_out);
