@@ -487,8 +487,11 @@ No end-to-end run of the fixed scheduler has been made.
   in the small and large builds (`top_switch_*_small`, `top_switch_*_large`,
   `top_acquire_qam*_small`, `top_acquire_qam*_large`, `top_taps_small`,
   `top_taps_large`) is registered in `make regress` and has not been run.
-- `model_rx_accuracy` passes with the small-build 32QAM penalty at 0.295 dB
-  against 0.3 dB, because both chains level off near 24 dB at BER 1e-2. The
+- `model_rx_accuracy` fails on small-build 32QAM, 0.69 dB from the
+  floating-point twin at BER 1e-2 against 0.3 dB, while every other format of
+  both builds is within 0.05 dB. Both chains level off near 24 dB just under
+  1e-2 there, so the crossing moves by tenths of a dB with small changes (it
+  gave 0.10 and 0.295 dB on two earlier trees of this landing). The
   whole-chain accuracy of `make accuracy` has been measured only on the tree
   before the fixes of this landing, where it failed for every format but
   large-build QPSK.
