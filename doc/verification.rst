@@ -67,11 +67,15 @@ at ``-O1``, and its ``top_e2e_p32`` run took about twice as long, which pays
 off only where the runs are short. The runner reports the wall time, peak
 memory and processor time of every build and run.
 
-The figures below come from one run of ``.ci/run`` on a clean clone, on an
-8-core machine with nothing else running (``make test`` with ``JOBS=8``, so
-four builds side by side with two compile jobs each, four for a top-level
-build). The builds took 8,730 processor seconds of the 20,755 that the whole
-run used, and the test phase took 2,421 s of wall time.
+The figures below come from one run of ``.ci/run`` on a clean clone of the
+tree that this landing's last RTL change left, on an 8-core machine that
+other work loaded part of the time, so the wall times are only indicative
+(``make test`` with ``JOBS=8``, four builds side by side with two compile jobs
+each). The package install, lint, elaboration, formal proofs and the 37 tests
+of ``make test`` took 36 minutes of wall time and 9,481 processor seconds, of
+which the builds took 5,892. ``make mutants`` did not run in that
+invocation, because ``make test`` stopped on ``model_rx_accuracy``, which is
+now listed. The largest process took 4.3 GB.
 
 .. list-table:: Testbench builds of one ``.ci/run`` (``make test``)
    :header-rows: 1
@@ -83,209 +87,139 @@ run used, and the test phase took 2,421 s of wall time.
      - Peak memory (MB)
    * - ``tb_top``
      - large
-     - 1,160
-     - 2,528
-     - 2,902
+     - 839
+     - 1,636
+     - 1,739
    * - ``tb_top``
      - small
-     - 544
-     - 1,241
-     - 1,579
+     - 680
+     - 1,073
+     - 1,677
    * - ``tb_top``
      - P = 32
-     - 486
-     - 877
-     - 1,632
+     - 644
+     - 990
+     - 1,667
    * - ``tb_fft``
      - large
-     - 227
-     - 318
-     - 1,001
-   * - ``tb_equalizer``
-     - large
-     - 147
-     - 211
-     - 534
+     - 17
+     - 17
+     - 187
    * - ``tb_cdc``
      - large
-     - 630
-     - 599
-     - 1,923
+     - 75
+     - 96
+     - 345
    * - ``tb_cdc_ted``
      - large
-     - 302
-     - 371
-     - 1,924
+     - 52
+     - 76
+     - 328
    * - ``tb_ctrl``
      - large
-     - 24
-     - 38
+     - 25
+     - 41
      - 424
-   * - ``tb_ingest``
-     - large
-     - 50
-     - 83
-     - 312
-   * - ``tb_freq``
-     - large
-     - 36
-     - 59
-     - 383
-   * - ``tb_timing``
-     - large
-     - 35
-     - 53
-     - 341
-   * - ``tb_frame``
-     - large
-     - 70
-     - 100
-     - 390
-   * - ``tb_cpr``
-     - large
-     - 104
-     - 153
-     - 1,155
    * - ``tb_reset``
      - large
      - 5
-     - 4
+     - 5
      - 173
    * - ``tb_demap``
      - large
-     - 39
-     - 55
+     - 41
+     - 64
      - 389
-   * - ``tb_fft``
-     - small
-     - 90
-     - 129
-     - 464
-   * - ``tb_equalizer``
-     - small
-     - 67
-     - 101
-     - 351
-   * - ``tb_cdc``
-     - small
-     - 196
-     - 262
-     - 886
-   * - ``tb_cdc_ted``
-     - small
-     - 134
-     - 177
-     - 877
-   * - ``tb_ctrl``
-     - small
-     - 27
-     - 39
-     - 424
-   * - ``tb_ingest``
-     - small
-     - 40
-     - 56
-     - 310
-   * - ``tb_freq``
-     - small
-     - 32
-     - 48
-     - 381
-   * - ``tb_timing``
-     - small
-     - 30
-     - 42
-     - 304
    * - ``tb_frame``
      - small
-     - 45
-     - 70
+     - 49
+     - 78
      - 383
-   * - ``tb_cpr``
-     - small
-     - 88
-     - 139
-     - 1,155
-   * - ``tb_demap``
-     - small
-     - 39
-     - 59
-     - 388
    * - ``tb_fft``
      - P = 32
-     - 67
-     - 97
-     - 355
+     - 25
+     - 41
+     - 303
    * - ``tb_equalizer``
      - P = 32
-     - 69
-     - 99
-     - 696
+     - 92
+     - 119
+     - 812
    * - ``tb_cdc``
      - P = 32
-     - 93
-     - 118
-     - 417
+     - 32
+     - 47
+     - 312
    * - ``tb_ctrl``
      - P = 32
      - 22
-     - 40
+     - 38
      - 424
    * - ``tb_ingest``
      - P = 32
-     - 35
-     - 48
+     - 41
+     - 52
      - 308
    * - ``tb_freq``
      - P = 32
-     - 65
-     - 85
-     - 1,466
+     - 92
+     - 102
+     - 1,485
    * - ``tb_timing``
      - P = 32
-     - 24
-     - 35
+     - 42
+     - 40
      - 304
    * - ``tb_model``
      - P = 32
-     - 20
+     - 26
      - 28
      - 308
    * - ``tb_model_symbol``
      - P = 32
-     - 4
-     - 5
-     - 154
+     - 18
+     - 22
+     - 308
    * - ``tb_frame``
      - P = 32
-     - 36
-     - 64
+     - 35
+     - 60
      - 438
    * - ``tb_cpr``
      - P = 32
-     - 192
-     - 232
+     - 173
+     - 217
      - 4,361
-   * - ``tb_demap``
-     - P = 32
-     - 35
-     - 52
-     - 425
    * - ``tb_model_rx``
      - P = 32
-     - 4
-     - 4
+     - 5
+     - 5
      - 154
    * - ``tb_ram``
      - P = 32 with macros
-     - 6
-     - 6
-     - 197
+     - 7
+     - 5
+     - 196
    * - ``tb_acquire``
      - P = 32
-     - 4
+     - 5
      - 5
      - 154
+   * - FFT libraries
+     - large
+     - 235
+     - 598
+     - 681
+   * - FFT libraries
+     - P = 32
+     - 60
+     - 163
+     - 309
+   * - FFT libraries
+     - small
+     - 104
+     - 274
+     - 320
 
 A top-level QPSK run from cold start simulates about 9,300 cycles at
 P = 32 in 28 s, 11,000 cycles in the small build in 58 s and 15,200 cycles in

@@ -93,10 +93,13 @@ come from the bit-exact C model in `dv/model/` over DPI. The channel generator
 is in `dv/channel/`. Verilator compiles the repeated modules once each as
 hierarchical blocks (`dv/verilator/hier.vlt`), and the FFT cores of each build
 once per run as two Verilator libraries that every testbench holding the FFT
-links, so the full-width builds are simulated without RTL changes. One clean `.ci/run` of the whole test command
-took 3,304 s on 8 otherwise idle cores: 430 s for the package install, lint,
-elaboration and formal, 2,421 s for the 154 tests of `make test` and 453 s for
-`make mutants`.
+links, so the full-width builds are simulated without RTL changes. One clean `.ci/run` up to the end of `make test`
+(the package install, lint, elaboration, formal proofs and the 37 tests of the
+CI tier) took 36 minutes and 9,481 processor seconds on an 8-core machine
+that other work loaded part of the time, with 4.3 GB in the largest process.
+The mutants of the same tree are measured apart (see the known issues). The
+budget for the whole of `.ci/run` is 11,000 processor seconds, so that it
+finishes within 100 minutes on 2 cores.
 `.ci/run` installs the Debian packages it needs
 (`time`, `ccache`, `git`, `bsdextrautils`, `python3-numpy`, `python3-scipy`) and runs the test command
 with the system Python, which has SciPy. Verilator 5.052, slang, Yosys with
