@@ -75,7 +75,9 @@ each). The package install, lint, elaboration, formal proofs and the 37 tests
 of ``make test`` took 36 minutes of wall time and 9,481 processor seconds, of
 which the builds took 5,892. ``make mutants`` did not run in that
 invocation, because ``make test`` stopped on ``model_rx_accuracy``, which is
-now listed. The largest process took 4.3 GB.
+now listed. Run on its own on the same tree, with its own baseline copies,
+``make mutants`` killed 24 rows and found 6 equivalent in 264 s of wall time
+and 1,543 processor seconds. The largest process took 4.3 GB.
 
 .. list-table:: Testbench builds of one ``.ci/run`` (``make test``)
    :header-rows: 1

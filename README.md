@@ -97,7 +97,9 @@ links, so the full-width builds are simulated without RTL changes. One clean `.c
 (the package install, lint, elaboration, formal proofs and the 37 tests of the
 CI tier) took 36 minutes and 9,481 processor seconds on an 8-core machine
 that other work loaded part of the time, with 4.3 GB in the largest process.
-The mutants of the same tree are measured apart (see the known issues). The
+`make mutants` on the same tree, run on its own
+and so with its own baseline copies, killed 24 rows and found 6 equivalent
+in 264 s and 1,543 processor seconds. The
 budget for the whole of `.ci/run` is 11,000 processor seconds, so that it
 finishes within 100 minutes on 2 cores.
 `.ci/run` installs the Debian packages it needs
@@ -502,6 +504,12 @@ No end-to-end run of the fixed scheduler has been made.
   jitter of 0.013 sample rms, against at most 0.0089 before the frequency
   change. The timing settings of the small build did not change, and this was
   not looked into.
+- `.ci/run` sits at its processor budget. The run up to the end of `make
+  test` took 9,481 processor seconds and `make mutants` on its own 1,543,
+  together 11,024 against 11,000. Inside `.ci/run` the mutants take their
+  baselines from `make test`, which saves part of that, but no single run of
+  the whole command on the final tree was made, and neither a run on 2 cores
+  nor a complete `make regress`.
 - The tests above are in `dv/known_failures.list`. They run in `make test` or
   `make regress` and do not fail either.
 - `make synth` times every module of both builds except the FFT stages, the
