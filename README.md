@@ -123,6 +123,7 @@ the whole localparam set of its build, so unused parameters are waived.
 | Relock of the chained model at -2.5 GHz | after loss of signal 873,344 symbols large, 439,680 small; after a timing range error 921,472 large, 492,416 small; after loss of frame 50,560 to 66,944 large, 33,472 to 41,664 small | `make acquisition` |
 | Cold start of the chained model, +2.5 GHz, and with X and Y exchanged by the channel | 1,466,240 symbols large, 687,744 and 671,360 small; BER after lock 1.47e-3 and 1.51e-3 large, 1.56e-3 and 1.54e-3 small | `acquire_large` (`make test`), `acquire_small`, `acquire_exchanged_*` (`make regress`) |
 | Format switch of every ordered pair of formats at P = 32, BER of the superframe after the boundary over the new format's steady state (limit 1.5), Es/N0 where theory gives the new format a BER near 2e-3 | 0.918 to 1.239 in all 12 pairs, and 1.010 with a quadrant slip in the switch superframe; no loss of lock, every beat's format field and unused slot as sent, every LLR equal to the model. The steady state of 32QAM (4.8e-2 to 5.4e-2 at 19 dB, theory 3.3e-3) and 64QAM (1.3e-2 at 22 dB, theory 1.75e-3) is far above theory, so those ratios compare against a floor | `top_switch_*_p32`, `top_switch_slip_p32` (`make regress`) |
+| Common tap phase after lock at the top level, P = 32, QPSK at 12 dB, +1 GHz, eight snapshots 131,072 symbols apart | each row turned at most 0.0153 rad per interval (limit 0.1), 0.034 and -0.043 rad in all, with no steady direction; frequency word within 0.35 MHz of the channel | `top_taps_p32` (`make regress`) |
 | Receiver penalty against AWGN theory at BER 1e-3, whole chained model, AWGN and 200 kHz phase noise, A = 96 (budget 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM) | QPSK 0.20 dB large, 0.23 dB small; 16QAM 0.56 dB large, 0.74 dB small; each with the BER below 1e-5 at 13.5 dB (QPSK) and 21 dB (16QAM); 64QAM 1.43 dB at 1e-2 and a floor near 2e-3; 32QAM no lock (see the known issues) | `make penalty PENALTY_ARGS="--channels phase"` |
 | Top-level cold start on the impaired channel (dispersion at the full span, polarization rotation, skew, +20 ppm, 200 kHz, Es/N0 near BER 1e-3) | small build 695,936, 695,936 and 720,512 symbols at -2.5, 0 and +2.5 GHz, large build 1,924,992 symbols at +2.5 GHz (limit 2,000,000); relock after a forced loss of frame 41,664, 33,472 and 41,664 symbols small, 58,752 large; BER after lock 2.52e-3, 2.95e-3 and 3.49e-3 small, 1.07e-2 large (see the known issues); every LLR and unit boundary equal to the chained model | `top_acquire_minus_small`, `top_acquire_zero_small` (`make regress`), `top_acquire_small`, `top_acquire_large` (`make test`) |
 | Top-level timing loop at +20 and -20 ppm with a static timing phase of 0.4 sample, small build, +1 GHz | clock offset left after the integral path 0.112 and 0.015 ppm, NCO delay within -2 to 50 and -1 to 61 for the whole run, no range error | `top_acquire_clock_plus_small`, `top_acquire_clock_minus_small`, `make regress` |
@@ -479,10 +480,6 @@ No end-to-end run of the fixed scheduler has been made.
 - The equalizer's phase pin holds the sum of the two row phases, so a phase
   bias on one polarization only turns the rows apart at half its size. No
   test applies unequal biases.
-- `top_taps_p32` measured the common tap phase turning by up to 0.15 rad per
-  131,072 symbols after lock, always in the same direction, before the phase
-  pin was added. The chained model now holds it within 1.3 degrees, and the
-  test has not been rerun.
 - `top_loops_cd_edge_p32` does not relock within 2,000,000 symbols after a
   carrier step from 0 to +2.5 GHz with full-span dispersion. The P = 32
   build runs at 15.36 GBd, where 2.5 GHz is outside the coarse estimator's
