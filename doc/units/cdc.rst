@@ -427,7 +427,7 @@ passband is flat to the signal edge (roll-off 0.1) plus 2.5 GHz for the
 carrier offset. The usual bulk delay is d = S/2, which centres the impulse
 response in the S + 1 taps that overlap-save keeps free of wrap-around. The
 dispersion that fits within that span is limited by the impulse response
-length, about |theta| / pi samples.
+length, about ``|theta| / pi`` samples.
 
 Group delay across a bank change
 --------------------------------
