@@ -141,10 +141,12 @@ top_opt() {
 }
 
 # Build the FFT libraries of a build once per run, whichever testbench asks first.
-# They take the optimization of the build's top-level testbench.
+# They take the optimization of the build's top-level testbench unless FFT_LIB_OPT names
+# one. A mutant copy that changes the FFT cores sets -O0, because its libraries miss
+# ccache anyway and its unit test runs for seconds.
 build_fft_lib() {
   local build=$1 lib="$build_dir/$1/fft_lib" opt_fast
-  opt_fast=$(top_opt "$build")
+  opt_fast=${FFT_LIB_OPT:-$(top_opt "$build")}
   mkdir -p "$build_dir/$build"
   (
     flock 9

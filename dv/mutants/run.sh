@@ -54,10 +54,23 @@ find_line() {
     END { if (best != "" && !tie) print best }' "$1"
 }
 
+# Collect the RTL files of the FFT cores, following module names from msl_fft_core
+fft_files=" "
+pending=(msl_fft_core)
+while [ ${#pending[@]} -gt 0 ]; do
+  module=${pending[0]}
+  pending=("${pending[@]:1}")
+  file=$(cd "$repo" && ls rtl/*/"$module".v 2>/dev/null | head -1)
+  [ -n "$file" ] && [[ "$fft_files" != *" $file "* ]] || continue
+  fft_files+="$file "
+  pending+=($(grep -ohE '\bmsl_[a-z0-9_]+\b' "$repo/$file" | sort -u))
+done
+
 # Build and run one test on one copy, then print its verdict
 run_test() {
-  local copy=$1 test=$2 out sim
+  local copy=$1 test=$2 lib_opt=${3:-} out sim
   out=$(cd "$copy" && /usr/bin/time -f '%e %U %S' -o "$copy/time" timeout "$wall_limit" \
+    env ${lib_opt:+FFT_LIB_OPT=$lib_opt} \
     dv/run_tests.sh --build-dir build --jobs "$jobs" --timeout "$sim_limit" "$test" 2>&1)
   local rc=$?
   echo "$out" >"$copy/run.log"
@@ -88,7 +101,7 @@ cost_of() {
 
 # Run one row: copy, mutate, test
 mutant_job() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy="$work/$1" at current indent verdict cost
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy="$work/$1" at current indent verdict cost lib_opt
   make_copy "$copy"
   at=$(find_line "$copy/$file" "$old" "$line")
   if [ -z "$at" ]; then
@@ -99,7 +112,11 @@ mutant_job() {
   indent=${current%%[![:space:]]*}
   NEW="$indent$new" LINE="$at" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
   echo "$id: $file:$at, $test"
-  verdict=$(run_test "$copy" "$test")
+
+  # Compile the FFT libraries at -O0 when the change is inside them
+  lib_opt=""
+  [[ "$fft_files" == *" $file "* ]] && lib_opt=-O0
+  verdict=$(run_test "$copy" "$test" "$lib_opt")
   cost=$(cost_of "$copy")
   cp "$copy/run.log" "$work/logs/$id.run.log"
   cp "$copy"/build/*/run/"$test"/sim.log "$work/logs/$id.sim.log" 2>/dev/null
