@@ -33,7 +33,12 @@ while IFS= read -r line; do
   case "$line" in ''|'#'*) continue ;; esac
   IFS='|' read -r name build dir plus post <<<"$line"
   name=$(trim "$name"); build=$(trim "$build"); dir=$(trim "$dir")
-  [ "$dir" = dv/top ] && top_tests[$build]=$(( ${top_tests[$build]:-0} + 1 ))
+  if [ "$dir" = dv/top ]; then
+    test=""
+    [[ "$plus" == *+test=* ]] && { test=${plus#*+test=}; test=${test%% *}; }
+    phases=${test//[^,]/}
+    top_tests[$build]=$(( ${top_tests[$build]:-0} + 1 + ${#phases} ))
+  fi
   if [ ${#selected[@]} -gt 0 ]; then
     keep=0
     for s in "${selected[@]}"; do [ "$s" = "$name" ] && keep=1; done
@@ -133,7 +138,8 @@ make_fft_lib() {
 
 # Pick the cycle-code optimization of a build's top-level testbench. At -O0 a compile
 # takes about 60% less processor time and a run about three times as long, so -O1 is used
-# only where the lists read hold at least three top-level tests of the build. The
+# only where the lists read hold at least three top-level runs of the build. A test that
+# lists several phases (+test=reset_bus,backpressure) counts once per phase. The
 # choice follows the lists and not the selected tests, so that a mutant copy running
 # one test of dv/tests.list compiles as make test did and finds its objects in ccache.
 top_opt() {

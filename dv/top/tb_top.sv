@@ -530,9 +530,7 @@ module tb_top;
 
     case (test_name)
       "e2e": run_e2e();
-      "reset_core": run_reset_core();
-      "reset_bus": run_reset_bus();
-      "backpressure": run_backpressure();
+      "reset_core", "reset_bus", "backpressure": run_phases(test_name);
       "regs": run_regs();
       "monitor": run_monitor();
       "formats": run_formats();
@@ -541,7 +539,10 @@ module tb_top;
       "acquire": run_acquire();
       "loops": run_loops();
       "taps": run_taps();
-      default: finish(1'b0, {"unknown test ", test_name});
+      // A comma-separated list of reset and backpressure phases shares one lock
+      default:
+        if (is_phase_list(test_name)) run_phases(test_name);
+        else finish(1'b0, {"unknown test ", test_name});
     endcase
   end
 

@@ -14,7 +14,6 @@ localparam int ING_SKEW = 5;
 
 longint missing_blocks = 0;
 longint bubbles = 0;
-int planned_stall_cycles = 0;
 
 // Hold both resets, then release them together
 task automatic reset_all();
@@ -190,25 +189,25 @@ task automatic run_e2e();
 endtask
 
 // Core reset alone in mid-traffic, with an access in the first cycle after release
-task automatic run_reset_core();
-  string reason;
+task automatic phase_reset_core(output string reason);
   int value;
   bit err;
-  start_traffic();
-  check_traffic(1, reason);
-  if (reason != "") finish(1'b0, reason);
-
   $display("[%0d] core reset", cycle);
   rst_n <= 1'b0;
   repeat (5) @(posedge clk);
   rst_n <= 1'b1;
   apb_transfer(1'b0, tb_reg("ID"), 0, 4'h0, value, err);
   $display("[%0d] read in the first cycle after release: data %h, error %0d", cycle, value, err);
-  if (!err || value != 0) finish(1'b0, "access during the core reset release did not end with PSLVERR and zero data");
+  reason = "";
+  if (!err || value != 0) begin
+    reason = "access during the core reset release did not end with PSLVERR and zero data";
+    return;
+  end
   repeat (8) @(posedge clk);
   apb_transfer(1'b0, tb_reg("ID"), 0, 4'h0, value, err);
-  if (err || value != tb_reg("ID_VALUE")) finish(1'b0, "core registers not served after the reset");
-  if (m_axis_tvalid) finish(1'b0, "LLR output valid after a core reset");
+  if (err || value != tb_reg("ID_VALUE")) reason = "core registers not served after the reset";
+  else if (m_axis_tvalid) reason = "LLR output valid after a core reset";
+  if (reason != "") return;
 
   // Relock from scratch and check the stream again
   missing_blocks = 0;
@@ -216,17 +215,13 @@ task automatic run_reset_core();
   program_receiver(0);
   wait_lock(400000);
   check_traffic(superframes, reason);
-  finish(reason == "", reason);
 endtask
 
 // Bus reset alone with a commit pending, with an access in the first cycle after release
-task automatic run_reset_bus();
-  string reason;
+task automatic phase_reset_bus(output string reason);
   int value, sf, status, scale;
   bit err;
-  start_traffic();
-  check_traffic(1, reason);
-  if (reason != "") finish(1'b0, reason);
+  longint missing_before = missing_blocks;
 
   // Clear the done flag of the programming commit, then arm one that changes the QPSK LLR scale
   apb_write(tb_reg("IRQ_STATUS"), tb_reg("IRQ_COMMIT_DONE"));
@@ -235,7 +230,11 @@ task automatic run_reset_bus();
   apb_read(tb_reg("SF_COUNT"), sf);
   apb_write(tb_reg("COMMIT_SF"), sf + 3);
   apb_read(tb_reg("COMMIT_STATUS"), status);
-  if ((status & tb_reg("COMMIT_STATUS_PENDING")) == 0) finish(1'b0, "commit not pending after the arm");
+  reason = "";
+  if ((status & tb_reg("COMMIT_STATUS_PENDING")) == 0) begin
+    reason = "commit not pending after the arm";
+    return;
+  end
 
   $display("[%0d] bus reset with the commit for superframe %0d pending", cycle, sf + 3);
   apb_rst_n <= 1'b0;
@@ -243,55 +242,100 @@ task automatic run_reset_bus();
   apb_rst_n <= 1'b1;
   apb_transfer(1'b0, tb_reg("COMMIT_STATUS"), 0, 4'h0, status, err);
   $display("[%0d] read in the first cycle after release: status %h, error %0d", cycle, status, err);
-  if (err) finish(1'b0, "access after the bus reset ended with PSLVERR");
-  if ((status & (tb_reg("COMMIT_STATUS_PENDING") | tb_reg("COMMIT_STATUS_STAGED"))) == 0)
-    finish(1'b0, "pending commit lost in the bus reset");
+  if (err) reason = "access after the bus reset ended with PSLVERR";
+  else if ((status & (tb_reg("COMMIT_STATUS_PENDING") | tb_reg("COMMIT_STATUS_STAGED"))) == 0)
+    reason = "pending commit lost in the bus reset";
+  if (reason != "") return;
 
-  // The commit completes and both copies hold the new scale
+  // Wait for the commit, then check both copies hold the new scale
   do begin
     repeat (32) @(posedge clk);
     apb_read(tb_reg("IRQ_STATUS"), status);
   end while ((status & tb_reg("IRQ_COMMIT_DONE")) == 0);
   apb_read(tb_reg("CFG_DMP_SCALE"), value);
-  if (value != scale) finish(1'b0, "shadow setting changed by the bus reset");
+  if (value != scale) begin
+    reason = "shadow setting changed by the bus reset";
+    return;
+  end
   apb_read(tb_reg("CFG_DMP_SCALE") + tb_reg("STG_OFFSET"), value);
-  if (value != scale) finish(1'b0, "staged setting differs from the armed one");
+  if (value != scale) begin
+    reason = "staged setting differs from the armed one";
+    return;
+  end
   check_traffic(superframes, reason);
-  if (reason == "" && missing_blocks != 0) reason = "blocks missing across the bus reset";
-  finish(reason == "", reason);
+  if (reason == "" && missing_blocks != missing_before) reason = "blocks missing across the bus reset";
 endtask
 
 // TREADY low for one cycle, for a burst, and at TLAST
-task automatic run_backpressure();
+task automatic phase_backpressure(output string reason);
+  int dropped, dropped_before;
+  longint drops, missing, gaps;
+  longint drops_before = drops_seen;
+  longint missing_before = missing_blocks;
+  longint gaps_before = gaps_seen;
+  int stall_cycles = 0;
+
+  // Take the drop counter as found, because an earlier phase may leave it nonzero
+  apb_read(tb_reg("MON_DROP"), dropped_before);
+
+  $display("[%0d] TREADY low for one cycle", cycle);
+  stall_left = 1;
+  stall_cycles += 1;
+  repeat (40) @(posedge clk);
+  $display("[%0d] TREADY low for a burst of 7 cycles", cycle);
+  stall_left = 7;
+  stall_cycles += 7;
+  repeat (60) @(posedge clk);
+  $display("[%0d] TREADY low at TLAST", cycle);
+  stall_at_last = 1'b1;
+  stall_cycles += 1;
+  repeat (BLOCKS_PER_SF + 40) @(posedge clk);
+
+  apb_read(tb_reg("MON_DROP"), dropped);
+  dropped -= dropped_before;
+  drops = drops_seen - drops_before;
+  missing = missing_blocks - missing_before;
+  gaps = gaps_seen - gaps_before;
+  $display("[%0d] drops: %0d pulses, %0d counted, %0d blocks missing, %0d gap flags, %0d stall cycles",
+           cycle, drops, dropped, missing, gaps, stall_cycles);
+  check_traffic(1, reason);
+  if (reason == "" && drops != stall_cycles)
+    reason = $sformatf("%0d drops for %0d stall cycles", drops, stall_cycles);
+  if (reason == "" && dropped != drops)
+    reason = $sformatf("MON_DROP reads %0d, %0d drops seen", dropped, drops);
+  if (reason == "" && missing != drops)
+    reason = $sformatf("%0d blocks missing, %0d drops", missing, drops);
+  if (reason == "" && gaps != 3) reason = $sformatf("%0d gap flags for 3 stalls", gaps);
+endtask
+
+// A comma in the test name makes it a list of phases
+function automatic bit is_phase_list(input string names);
+  for (int k = 0; k < names.len(); k++) if (names[k] == ",") return 1'b1;
+  return 1'b0;
+endfunction
+
+// Lock once, then run the named phases in order on the same stream
+task automatic run_phases(input string names);
   string reason;
-  int dropped;
+  string name;
+  int first = 0;
   start_traffic();
   check_traffic(1, reason);
   if (reason != "") finish(1'b0, reason);
 
-  $display("[%0d] TREADY low for one cycle", cycle);
-  stall_left = 1;
-  planned_stall_cycles += 1;
-  repeat (40) @(posedge clk);
-  $display("[%0d] TREADY low for a burst of 7 cycles", cycle);
-  stall_left = 7;
-  planned_stall_cycles += 7;
-  repeat (60) @(posedge clk);
-  $display("[%0d] TREADY low at TLAST", cycle);
-  stall_at_last = 1'b1;
-  planned_stall_cycles += 1;
-  repeat (BLOCKS_PER_SF + 40) @(posedge clk);
-
-  apb_read(tb_reg("MON_DROP"), dropped);
-  $display("[%0d] drops: %0d pulses, %0d counted, %0d blocks missing, %0d gap flags, %0d stall cycles",
-           cycle, drops_seen, dropped, missing_blocks, gaps_seen, planned_stall_cycles);
-  check_traffic(1, reason);
-  if (reason == "" && drops_seen != planned_stall_cycles)
-    reason = $sformatf("%0d drops for %0d stall cycles", drops_seen, planned_stall_cycles);
-  if (reason == "" && dropped != drops_seen)
-    reason = $sformatf("MON_DROP reads %0d, %0d drops seen", dropped, drops_seen);
-  if (reason == "" && missing_blocks != drops_seen)
-    reason = $sformatf("%0d blocks missing, %0d drops", missing_blocks, drops_seen);
-  if (reason == "" && gaps_seen != 3) reason = $sformatf("%0d gap flags for 3 stalls", gaps_seen);
-  finish(reason == "", reason);
+  for (int k = 0; k <= names.len(); k++) begin
+    if (k < names.len() && names[k] != ",") continue;
+    name = names.substr(first, k - 1);
+    first = k + 1;
+    $display("[%0d] phase %s", cycle, name);
+    case (name)
+      "reset_core": phase_reset_core(reason);
+      "reset_bus": phase_reset_bus(reason);
+      "backpressure": phase_backpressure(reason);
+      default: reason = {"unknown phase ", name};
+    endcase
+    if (reason != "") finish(1'b0, {name, ": ", reason});
+    $display("[%0d] phase %s passed", cycle, name);
+  end
+  finish(1'b1, "");
 endtask
