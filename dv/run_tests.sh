@@ -33,7 +33,12 @@ while IFS= read -r line; do
   case "$line" in ''|'#'*) continue ;; esac
   IFS='|' read -r name build dir plus post <<<"$line"
   name=$(trim "$name"); build=$(trim "$build"); dir=$(trim "$dir")
-  [ "$dir" = dv/top ] && top_tests[$build]=$(( ${top_tests[$build]:-0} + 1 ))
+  if [ "$dir" = dv/top ]; then
+    test=""
+    [[ "$plus" == *+test=* ]] && { test=${plus#*+test=}; test=${test%% *}; }
+    phases=${test//[^,]/}
+    top_tests[$build]=$(( ${top_tests[$build]:-0} + 1 + ${#phases} ))
+  fi
   if [ ${#selected[@]} -gt 0 ]; then
     keep=0
     for s in "${selected[@]}"; do [ "$s" = "$name" ] && keep=1; done
@@ -133,7 +138,8 @@ make_fft_lib() {
 
 # Pick the cycle-code optimization of a build's top-level testbench. At -O0 a compile
 # takes about 60% less processor time and a run about three times as long, so -O1 is used
-# only where the lists read hold at least three top-level tests of the build. The
+# only where the lists read hold at least three top-level runs of the build. A test that
+# lists several phases (+test=reset_bus,backpressure) counts once per phase. The
 # choice follows the lists and not the selected tests, so that a mutant copy running
 # one test of dv/tests.list compiles as make test did and finds its objects in ccache.
 top_opt() {
@@ -141,10 +147,12 @@ top_opt() {
 }
 
 # Build the FFT libraries of a build once per run, whichever testbench asks first.
-# They take the optimization of the build's top-level testbench.
+# They take the optimization of the build's top-level testbench unless FFT_LIB_OPT names
+# one. A mutant copy that changes the FFT cores sets -O0, because its libraries miss
+# ccache anyway and its unit test runs for seconds.
 build_fft_lib() {
   local build=$1 lib="$build_dir/$1/fft_lib" opt_fast
-  opt_fast=$(top_opt "$build")
+  opt_fast=${FFT_LIB_OPT:-$(top_opt "$build")}
   mkdir -p "$build_dir/$build"
   (
     flock 9
