@@ -62,19 +62,33 @@ the C++ build starts, because with ``-j`` its make rules can verilate one block
 twice at the same time and leave a partial block library (a link failure of
 ``tb_cpr`` was traced to this). The cycle code of the unit testbenches is compiled at ``-O0``. A build's
 top-level testbench and its FFT libraries are compiled at ``-O1`` when the
-lists of the run hold at least three top-level tests of that build, and at
+lists of the run hold at least three top-level runs of that build (a test
+that lists several phases counts once per phase), and at
 ``-O0`` otherwise, so ``make test`` builds the small ``tb_top`` at ``-O0`` and
 ``make regress`` builds it at ``-O1``. At ``-O0`` the small ``tb_top`` took 410
 processor seconds against 1,073, and ``top_e2e_small`` took 306 s against 93 s
 on the same loaded machine. The choice follows the lists and not the selected
 tests, so a mutant copy, which runs one test of ``dv/tests.list``, compiles its
-FFT libraries as ``make test`` did and takes them from ccache.
+FFT libraries as ``make test`` did and takes them from ccache. A mutant that
+changes the FFT cores (``msl_fft_core``, ``msl_fft_stage`` or
+``msl_fft_bfly``) has its copy's FFT libraries compiled at ``-O0``, because
+they miss ccache anyway and its unit test runs for seconds.
 
 Each run is limited to 1,500 processor seconds (``--timeout``) and to four
 times that in wall time, so a loaded machine slows a run without failing it.
 The runner reports the wall time, peak memory and processor time of every
 build and run, and the processor time of all builds and of all runs. The CI
-tier holds 37 tests. ``model_rx_accuracy`` runs in ``make regress`` only, and
+tier holds 35 tests. The large build's reset and backpressure checks run as
+one test, ``top_reset_bus_backpressure_reset_core_large``, which locks once
+and then runs three phases on the same stream in the order of its ``+test``
+list: a bus reset with a commit pending, TREADY low for one cycle, for a
+burst of 7 cycles and at TLAST, and a core reset followed by a relock from
+cold start. Each phase makes every check of its own test, counted from the
+start of the phase, and the log marks its start and its pass. A large
+top-level run spends about 15,100 of its cycles in the cold start, so the
+shared lock saves two cold starts. The three tests also run one by one
+(``top_reset_bus_large``, ``top_backpressure_large`` and
+``top_reset_core_large``) in ``make regress``. ``model_rx_accuracy`` runs in ``make regress`` only, and
 ``demap_large`` runs 1,000 random blocks after its directed sections, while
 ``demap_long_large`` in the long list runs 3,000.
 

@@ -116,7 +116,7 @@ the whole localparam set of its build, so unused parameters are waived.
 |---|---|---|
 | ADC-to-LLR latency, end to end at the ports | 134 cycles large, 129 small, 125 at P = 32, equal to the specification and the same for every block of the run, counted from the ADC block that holds the last symbol of the block after the ingest delay (135, 130 and 126 from the ADC block of its first symbol; limit 600) | `top_e2e_large`, `top_e2e_small`, `top_e2e_p32`, `make regress` |
 | End-to-end QPSK, clean channel, cold start through the sequencer | 0 bit errors in 62,992 payload bits large (frame at symbol 777) and small (symbol 5555), 94,488 bits at P = 32 (symbol 1234); every LLR and every unit boundary equal to the chained model | `top_e2e_large`, `top_e2e_small`, `top_e2e_p32`, `make regress` |
-| Top-level reset and backpressure | core reset alone and bus reset alone in mid-traffic, each with an access in the first cycle after release, and TREADY low for one cycle, in a burst and at TLAST, bit-exact with the model | `top_reset_core_large`, `top_reset_bus_large`, `top_backpressure_large` and their P = 32 twins, `make regress` |
+| Top-level reset and backpressure | core reset alone and bus reset alone in mid-traffic, each with an access in the first cycle after release, and TREADY low for one cycle, in a burst and at TLAST, bit-exact with the model | `top_reset_bus_backpressure_reset_core_large` (`make test`), `top_reset_core_large`, `top_reset_bus_large`, `top_backpressure_large` and their P = 32 twins (`make regress`) |
 | Equalizer update loop | 45 cycles large, 46 small, 48 at P = 32 (limit 64) | `eq_dd_*`, `make regress` |
 | Equalizer update loop, output block to first output on new taps, chained model | 53 cycles large, 54 small (limit 64), 56 at P = 32 from an earlier run | `make acquisition` |
 | Cold start of the chained model over 8 channel draws at -2.5, 0 and +2.5 GHz, 20 ppm, every impairment | large 1,466,240 to 1,507,200 symbols, small 671,360 to 712,320 (limit 2,000,000); worst BER after lock 1.85e-3 large, 1.88e-3 small | `make acquisition` |
