@@ -17,3 +17,5 @@ prep -top msl_commit_formal
 ../../../../rtl/include/msl_defs.vh
 ../../../../rtl/include/p32/msl_cfg.vh
 msl_commit_formal.sv
+msl_seq_ports.svh
+msl_seq_dut.svh

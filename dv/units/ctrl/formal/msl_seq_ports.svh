@@ -1,0 +1,23 @@
+// Sequencer harness inputs
+
+    input logic clk,
+    input logic rst_n,
+    input logic reg_cmd_start,
+    input logic reg_cmd_stop,
+    input logic reg_cmd_apply,
+    input logic reg_cmd_cancel,
+    input logic reg_cmd_arm,
+    input logic [31:0] reg_cmd_arm_sf,
+    input logic [255:0] reg_step_cfg,
+    input logic reg_stg_cd_bank,
+    input logic ing_valid,
+    input logic tim_range_err,
+    input logic cdc_bank_active,
+    input logic frm_found,
+    input logic [4:0] frm_offset,
+    input logic [7:0] frm_sf_bidx,
+    input logic frm_swap,
+    input logic frm_locked,
+    input logic frm_lost,
+    input logic frm_align_step,
+    input logic frm_align_dir
