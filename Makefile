@@ -51,7 +51,7 @@ elab:
 	exit $$rc
 
 # Run the SymbiYosys proofs
-FORMAL_JOBS := ctrl/msl_seq ctrl/msl_regs ctrl/msl_commit ctrl/msl_progress demap/msl_demap
+FORMAL_JOBS := ctrl/msl_seq ctrl/msl_regs ctrl/msl_commit ctrl/msl_chain ctrl/msl_progress demap/msl_demap
 formal:
 	@set -e; for j in $(FORMAL_JOBS); do \
 	  n=$${j#*/}; echo "sby $$n"; \
