@@ -447,14 +447,16 @@ Invariants
        while it was on the input) in every test that holds the equalizer
    * - Atomic commit and sequencer progress within the sum of the timeouts
      - ``make formal`` (``msl_regs``, ``msl_seq``, ``msl_commit``,
-       ``msl_progress`` and ``msl_demap``, see Formal proofs) and the same
-       properties as concurrent SVA in ``ctrl_*``, ``demap_*`` and every
-       top-level test
+       ``msl_chain``, ``msl_progress`` and ``msl_demap``, see Formal proofs)
+       and the same properties as concurrent SVA in ``ctrl_*``, ``demap_*``
+       and every top-level test, with ``msl_commit_chain_chk`` (every unit's
+       setting registers against the staged set of the epoch of its block,
+       and the tag latencies) bound to ``msl_top``
 
 Formal proofs
 -------------
 
-``make formal`` runs five SymbiYosys proofs one after the other, each on the
+``make formal`` runs six SymbiYosys proofs one after the other, each on the
 P = 32 include set. The harness of a proof is placed next to its ``.sby``
 file in ``dv/units/ctrl/formal`` or ``dv/units/demap/formal``, and you can
 run one proof alone from that directory with ``sby -f <proof>.sby``. Every
@@ -502,6 +504,19 @@ so each simulation that holds the unit checks it as well.
      - 8
      - 3
      - ``msl_seq_commit_sva``
+   * - ``msl_chain``
+     - On ``msl_top``, every unit takes the staged set of one commit with the
+       block that carries its tag. The ingest skew and shifts and the
+       interpolator gains change with their apply pulses and hold the new set
+       up to the commit block. The bank select of the dispersion unit and its
+       delay line to the multipliers, the equalizer format and steps, the
+       frequency gains and format, the PCPE format and window at every
+       pipeline stage, and the demapper format hold the set of the epoch of
+       the block they work on. Tags reach every unit at the latency of its
+       unit document.
+     - 2
+     - 35
+     - ``msl_commit_chain_chk``
    * - ``msl_progress``
      - A run of steps entered at step j reaches LOCKED within the sum of
        ``TIMEOUT`` + 1 over steps j to 8 unless it is restarted. From
@@ -524,17 +539,24 @@ so each simulation that holds the unit checks it as well.
      - 27
      - ``msl_demap_stream_chk`` and ``msl_demap_sva``
 
-The five proofs took 55 processor seconds together in one ``make formal``.
+The six proofs took 91 processor seconds together in one ``make formal``.
 The top-level AXI4-Stream port is wired straight from the demapper, so the
 ``msl_demap`` proof covers it.
 
-Together the proofs give the atomic commit from the register file to the
-demapper. ``msl_regs`` shows that the staging set changes only on a stage
-event, and ``msl_commit`` shows that no stage event happens from one stage
-event until the end of travel of its commit. Every unit therefore reads the
-same staging set when the commit block reaches it, and ``msl_demap`` shows
-that the demapper applies it from that block on in every stage. This chain
-is argued from the three proofs and is not proved at the ``msl_ctrl`` level.
+``msl_chain`` proves the atomic commit from the register file through the
+block tags to a setting register of every unit. It reads ``msl_top`` at
+P = 32 with the datapath modules below each unit and the monitor as black
+boxes whose outputs are free. The wires from the datapath to the sequencer
+(``ing_valid``, ``ing_sat``, ``tim_range_err``, ``cdc_bank_active`` and the
+``frm_*`` outputs) are cut to free values, so the proof holds for any data
+and any acquisition history. The APB port and ``apb_rst_n`` are free, and
+``rst_n`` is free after the first five cycles, so a core reset in
+mid-commit is covered. Every tag register, the commit counters of
+``msl_seq`` and every setting register are tied to a record of the last
+L_PIPE timer tags and of the two epochs in flight, so the induction closes
+at depth 2. With ``msl_commit``, a commit armed for superframe n reaches
+every unit with the first block of n, or it is refused or cancelled before
+its decision point and no unit changes.
 
 The progress proof holds ``SEQ_STEPn`` constant for the run and every
 ``TIMEOUT`` at 7 or less, because with full 16-bit timeouts the induction
@@ -544,19 +566,19 @@ timeouts that each test programs. In the demapper proof the LLR arithmetic
 of ``msl_demap_llr`` is replaced by free values of the same latency
 (``msl_demap_llr_cut.v``), so the proof covers the stream and the setting
 chain, and the LLR values are checked in simulation by
-``msl_demap_setting_chk`` and the model. Reset is applied once at the start
-of each proof, so a reset in mid-traffic is covered by simulation only. The
-block tags of the other units pass through fixed delay lines without
-enables, and their order is checked by the tag-latency assertions of each
-unit's bound checker, not by a proof. The setting registers of the other
-units are checked by their bound checkers and the model comparison only.
+``msl_demap_setting_chk`` and the model. In every proof but ``msl_chain``,
+reset is applied once at the start, so a reset in mid-traffic is covered
+there by simulation only. How each unit uses its settings inside its lanes
+is checked by simulation against the model, not by a proof.
 
 Each proof was shown to fail on deliberate test bugs applied to copies of
 the tree, never to the product: a commit one block early, ``arm_late``
 compared with ``>``, a re-phase that does not cancel, a step that overruns
 its timeout, a pending commit set by a refused arm, a held beat
-overwritten, a drop without its gap flag, the format chain one stage late
-and the beat index taken from the wrong stage.
+overwritten, a drop without its gap flag, the format chain one stage late,
+the beat index taken from the wrong stage, the equalizer taking its
+settings with ``TAG_PRE``, the frequency tag one stage early, and the
+staging set loaded during travel.
 
 Cases
 -----

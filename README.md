@@ -78,7 +78,7 @@ make lint elab formal test mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the large and small builds |
 | `make elab` | Yosys reads each build, rejects latches and runs `check -assert` |
-| `make formal` | SymbiYosys proofs of the sequencer, the commit path and the LLR stream (55 processor seconds) |
+| `make formal` | SymbiYosys proofs of the sequencer, the commit path through every unit and the LLR stream (91 processor seconds) |
 | `make test` | The CI tier, `dv/tests.list`: every unit testbench at least once (the FFT, dispersion, Godard detector and demapper testbenches in the large build), both full-width end-to-end runs, the large-build reset and backpressure tests, one case of every top-level flow in its smallest build, and every test that a mutant names |
 | `make regress` | Every test of `dv/tests.list` and `dv/long_tests.list` in one run |
 | `make sim TEST="name ..."` | The named tests, from either list |
