@@ -8,12 +8,14 @@ jobs=$(nproc)
 run_timeout=1500
 lists=()
 selected=()
+coverage=0
 while [ $# -gt 0 ]; do
   case "$1" in
     --build-dir) build_dir=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     --timeout) run_timeout=$2; shift 2 ;;
     --list) lists+=("$2"); shift 2 ;;
+    --coverage) coverage=1; shift ;;
     *) selected+=("$1"); shift ;;
   esac
 done
@@ -55,6 +57,13 @@ for s in "${selected[@]}"; do
   [ $found = 1 ] || { echo "unknown test: $s"; exit 1; }
 done
 
+# Collect line, branch and cover point counts, with the covergroups bound in the testbenches
+export COVERAGE_ARGS="" COVERAGE_FILES=""
+if [ $coverage = 1 ]; then
+  COVERAGE_ARGS="--coverage-line --coverage-user"
+  COVERAGE_FILES=$(cd "$repo" && ls dv/coverage/*.sv)
+fi
+
 known=" $(grep -v '^#' "$repo/dv/known_failures.list" | tr '\n' ' ') "
 
 
@@ -86,11 +95,11 @@ verilate_and_make() {
 
   verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique \
-      --hierarchical dv/verilator/hier.vlt \
+      --hierarchical dv/verilator/hier.vlt $COVERAGE_ARGS \
       --top-module "$top" -Mdir "$obj" -o "V$top" \
       +incdir+dv/model +incdir+dv/channel +incdir+dv/top +incdir+"$dir" \
       "${sources[@]}" \
-      $(ls dv/sva/*.sv 2>/dev/null) $(ls "$dir"/*.sv) \
+      $(ls dv/sva/*.sv 2>/dev/null) $COVERAGE_FILES $(ls "$dir"/*.sv) \
       $(ls dv/model/*.c dv/channel/*.c "$dir"/*.c 2>/dev/null) \
       -CFLAGS "-I$repo/dv/model -I$repo/dv/channel -I$repo/sw/include" \
       -LDFLAGS "-lm" || return 1
@@ -175,8 +184,11 @@ build_tb() {
     make_jobs=$((build_jobs * 2))
   fi
 
-  # Take the FFT cores from the build's libraries where the testbench holds them
-  if grep -qwE 'msl_(top|cdc|fft_core)' "$repo/$dir"/*.sv; then
+  # Take the FFT cores from the build's libraries where the testbench holds them.
+  # The libraries carry no coverage, because Verilator 5.052 writes the counts of a
+  # --lib-create model after freeing them, so the P = 32 FFT testbench of a coverage
+  # run compiles its cores flat to measure them.
+  if [ "$coverage:$build:$dir" != 1:p32:dv/units/fft ] && grep -qwE 'msl_(top|cdc|fft_core)' "$repo/$dir"/*.sv; then
     build_fft_lib "$build" || return 1
     lib="$build_dir/$build/fft_lib"
   fi
