@@ -7,7 +7,7 @@ BUILD_DIR ?= build
 TEST ?=
 export TMPDIR := /tmp
 
-.PHONY: all test sim regress lint elab formal mutants accuracy penalty acquisition synth clean gate pnr
+.PHONY: all test sim regress lint elab formal mutants accuracy penalty acquisition synth clean gate pnr coverage
 
 all: lint elab formal test
 
@@ -23,6 +23,13 @@ test:
 sim:
 	@[ -n "$(TEST)" ] || { echo "name the tests with TEST=\"name ...\""; exit 1; }
 	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS) $(ALL_LISTS) $(TEST)
+
+# Run the CI tier, or the tests named in TEST, with coverage, then report RTL line, branch and cover point coverage
+coverage:
+	rm -rf $(BUILD_DIR)/cov/*/run; \
+	dv/run_tests.sh --coverage --build-dir $(BUILD_DIR)/cov --jobs $(JOBS) $(if $(TEST),$(ALL_LISTS) $(TEST)); rc=$$?; \
+	$${PYTHON:-python3} dv/coverage/report.py --build-dir $(BUILD_DIR)/cov || rc=1; \
+	exit $$rc
 
 # Run every test of both lists
 regress:
