@@ -453,6 +453,69 @@ Invariants
        setting registers against the staged set of the epoch of its block,
        and the tag latencies) bound to ``msl_top``
 
+Coverage
+--------
+
+``make coverage`` runs the CI tier with Verilator line and cover point
+collection (``--coverage-line --coverage-user``), merges the data of the
+passing runs with ``verilator_coverage`` into
+``build/cov/coverage/merged.dat``, and reports line and branch coverage of
+the files under ``rtl/``, per unit and in total, together with the cover
+points of ``dv/coverage/``. ``make coverage TEST="name ..."`` runs only the
+named tests. The target fails when lines or branches are below 90% or a cover
+point is missed. It is not part of ``.ci/run``.
+
+A line counts as covered when every point that Verilator places on it was
+hit. A branch is one arm of an ``if``, ``else`` or ``case`` item. Each point is
+summed over every instance and every run. Missed lines are listed in
+``build/cov/coverage/missed.txt``, and RTL files that no test compiled are
+named in the report. Exclusions are rows of ``dv/coverage/exclusions.tsv``,
+each with its reason, and there are none yet, because the data of the whole
+tier has not been read.
+
+The covergroups are bound from ``dv/coverage/`` and compiled only in a
+coverage build. They hold 92 cover points:
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - File
+     - Points
+   * - ``msl_seq_cov.sv``
+     - The 10 sequencer states, the 40 state changes that the step logic
+       can make, and 4 restarts of a step in place
+   * - ``msl_regs_cov.sv``
+     - Every row of the requests-that-meet table of ``doc/interface.rst``:
+       START with STOP, CANCEL in the decision-point cycle, an arm in a
+       loss, timeout or re-phase cycle, an arm while staged or travelling, a
+       pending commit cancelled by loss, a shadow or ``CD_DATA`` write while
+       pending, an ``EQ_TAP_DATA`` read while the taps adapt, an interrupt
+       clear with its setting event, ``CNT_CLEAR`` with a counter event, and
+       an APB transfer during either reset
+   * - ``msl_datapath_cov.sv``
+     - The 4 formats and the 8 window values of the carrier recovery, an A
+       change that grows or shrinks the window while it holds old
+       sub-blocks, a 32QAM input exactly on L (a cover property, because a
+       covergroup inside a hierarchical block gets undefined counts), a
+       frequency word within 5% of the range edge, a slip in the superframe
+       of a format switch, saturation within 8 cycles of a bank swap, and
+       the AXI hold, two-cycle hold, hold at TLAST, drop and gap
+
+The FFT libraries are built without coverage, because Verilator 5.052
+writes the counts of a ``--lib-create`` model after freeing them, so the
+P = 32 FFT testbench of a coverage run compiles its cores flat to measure
+them. Transition bins use literal state values, because a parameter in a
+transition bin stops Verilator.
+
+The only coverage data so far comes from six unit runs on a loaded machine
+(``fft_large``, ``cdc_large``, ``cdc_ted_large``, ``ctrl_regs``,
+``reset_sync`` and ``ctrl_random_p32``). Over the files that they compile it
+gives 97.4% of 588 lines and 94.5% of 238 branches (control unit 97.0% and
+93.9%, dispersion unit without the FFT core 100%), and 40 of the 92 cover
+points are hit. The other units and the top-level testbenches have no data
+yet. On these runs coverage took 1.64 times the processor time of the builds
+and 1.30 times that of the runs.
+
 Formal proofs
 -------------
 

@@ -88,6 +88,7 @@ make lint elab formal test mutants
 | `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds, with the spread over channel draws (`DRAWS`, 8 by default) and the interpolator against an ideal fractional delay |
 | `make synth` | Yosys synthesis of every unique module onto ASAP7 and OpenSTA timing at 480 MHz |
 | `make pnr` | The OpenROAD flow on ASAP7 for the modules of `syn/pnr/blocks.list`, one at a time, with setup and hold at the slow and fast corners (outside CI, needs `FLOW_HOME`) |
+| `make coverage` | Verilator line, branch and cover point coverage of the CI tier (or of the tests in `TEST`), merged and reported for the files of `rtl/`, outside `.ci/run` |
 | `make gate` | Flat ASAP7 netlists of the `GATE_UNITS` at P = 32 (`ctrl frame` by default), each taken through reset from X in Icarus, and `top_e2e_p32` in Verilator with the `GATE_TOP` netlists (`ctrl` by default) in place of their RTL |
 
 The testbenches are SystemVerilog run by Verilator, and the expected values
@@ -750,7 +751,16 @@ not covered.
   models (`write_timing_model`) link by bus and were checked on two
   subtrees (the small `msl_frame` and one small FFT core), but that flow has
   had no end-to-end run and is not in the repository.
-- `make coverage` is not built.
+- `make coverage` has not been run over the whole CI tier. Over the six unit
+  runs that finished on a loaded machine (`fft_large`, `cdc_large`,
+  `cdc_ted_large`, `ctrl_regs`, `reset_sync`, `ctrl_random_p32`) it gives
+  97.4% of the 588 lines and 94.5% of the 238 branches in the files those
+  runs compile, and 40 of the 92 cover points. No other unit and no
+  top-level testbench has coverage data yet, so the 90% target and the cover
+  points are not shown. Coverage costs about 1.64 times the processor time of
+  a build and 1.30 times that of a run, so a coverage `make test` would take
+  about 4,500 processor seconds more than today and does not fit the CI
+  budget as it stands. It is therefore not part of `.ci/run`.
 - `make pnr` has laid out 9 of the 37 lines of `syn/pnr/blocks.list`, and
   all 9 pass. The two `msl_seq` layouts were stopped in detailed routing for
   lack of time, and the other 26 lines were not started. The units that hold
