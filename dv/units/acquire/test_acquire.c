@@ -5,18 +5,11 @@
 #include <string.h>
 #include <time.h>
 
-#include "msl_channel.h"
-#include "msl_model.h"
-#include "msl_regs.h"
-
-#ifndef M_PI
-#define M_PI 3.14159265358979323846
-#endif
+#include "../msl_harness.h"
 
 #define ACQ_TARGET_SYMBOLS 2000000LL
 #define ACQ_SF_RING 8
 #define ACQ_RESET_CYCLES 10
-#define ACQ_APB_WAIT 64
 #define ACQ_LINEWIDTH_HZ 200e3
 #define ACQ_ESN0_DB 9.8
 #define ACQ_BER_SUPERFRAMES 4
@@ -54,23 +47,7 @@ typedef struct {
 enum { RELOCK_NONE, RELOCK_FRAME, RELOCK_SIGNAL, RELOCK_TIMING };
 
 /* Register settings of the acquisition */
-typedef struct {
-  uint32_t tim_ki;
-  uint32_t mu_cma;
-  uint32_t mu_rde;
-  uint32_t mu_dd;
-  uint32_t frq_kc;
-  uint32_t frq_kp;
-  uint32_t frq_ki;
-  uint32_t dwell[9];
-  uint32_t timeout[9];
-} acq_settings_t;
-
-static acq_settings_t settings = {
-    0, 7, 9, 8, 6, 1, 3,
-    {0, 4, 0, 4000, 1000, 1000, 0, 0, 0},
-    {0, 2000, 0, 8000, 4000, 4000, 0, 200, 0},
-};
+static msl_harness_settings_t settings = MSL_HARNESS_SETTINGS;
 
 typedef struct {
   long long acquire_symbols;
@@ -204,7 +181,7 @@ static int cold_kp = -1;
 /* Timing step dwell and proportional gain written after the first lock, when the integral path
    already holds the clock. The gain is committed only when it differs from that of the cold
    start. */
-static uint32_t relock_dwell2 = 512;
+static uint32_t relock_dwell2 = MSL_HARNESS_RELOCK_DWELL;
 static int track_kp = 2;
 
 /* Proportional gain applied when the sequencer leaves the timing step of a cold start */
@@ -379,29 +356,10 @@ static void bench_cycle(acq_bench_t *b) {
   record_tx(b);
 }
 
-/* One APB transfer through the model ports, returns PSLVERR */
-static int bench_apb(acq_bench_t *b, int write, uint32_t addr, uint32_t data, uint32_t *rdata) {
-  int wait = 0, err;
-  b->in.psel = 1;
-  b->in.penable = 0;
-  b->in.pwrite = write;
-  b->in.paddr = (int)addr;
-  b->in.pwdata = data;
-  b->in.pstrb = write ? 0xf : 0;
-  bench_cycle(b);
-  b->in.penable = 1;
-  do {
-    bench_cycle(b);
-  } while (!b->out.pready && ++wait < ACQ_APB_WAIT);
-  err = b->out.pready ? b->out.pslverr : 1;
-  if (rdata) *rdata = b->out.prdata;
+static void bench_step(void *bench) { bench_cycle((acq_bench_t *)bench); }
 
-  /* Leave the bus idle from the next cycle, so a following transfer starts back to back */
-  b->in.psel = 0;
-  b->in.penable = 0;
-  b->in.pwrite = 0;
-  b->in.pstrb = 0;
-  return err;
+static int bench_apb(acq_bench_t *b, int write, uint32_t addr, uint32_t data, uint32_t *rdata) {
+  return msl_harness_apb(&b->in, &b->out, bench_step, b, write, addr, data, rdata);
 }
 
 static int apb_errors;
@@ -426,83 +384,32 @@ static void run_cycles(acq_bench_t *b, long long count) {
   while (count-- > 0) bench_cycle(b);
 }
 
-/* Dispersion whose impulse response fills the given fraction of the span */
-static double span_dispersion(int p, double fraction) {
-  msl_geom_t g;
-  if (msl_geom_init(&g, p) != 0) return 0.0;
-  return fraction * g.cd_span * M_PI / msl_channel_cd_theta(p, 1.0, 1550.0);
+static uint32_t timing_kp(int p) { return msl_harness_timing_kp(p, cold_kp); }
+
+static void bus_write(void *bench, uint32_t addr, uint32_t data) {
+  reg_write((acq_bench_t *)bench, addr, data);
 }
 
-/* Skew register value that cancels a channel lane delay. The offset of five samples keeps every
-   lane positive and, with the fixed sample of the skew filter, makes the common ingest delay even,
-   so symbol centres stay on even lanes where the timing detector has its stable zero. */
-static uint32_t skew_code(double skew) {
-  int code = (int)floor((5.0 - skew) * 64.0 + 0.5);
-  return (uint32_t)(code & 0x3ff);
-}
+static uint32_t bus_read(void *bench, uint32_t addr) { return reg_read((acq_bench_t *)bench, addr); }
 
-/* Timing step dwell and gain. The proportional step saturates below the 0.005 sample per cycle
-   that 20 ppm moves the large build, so the NCO slips until the integral path has taken up the
-   clock offset. The large build starts at kp = 1, which pulls in about three times faster than
-   kp = 2, and the small build keeps kp = 2 because kp = 1 only adds jitter there. The dwell keeps
-   CMA off until the offset is inside the hold-in range. */
-static uint32_t timing_dwell(int p) {
-  if (settings.dwell[2]) return settings.dwell[2];
-  return p == 32 ? 1000u : 3000u;
-}
-
-static uint32_t timing_kp(int p) {
-  if (cold_kp >= 0) return (uint32_t)cold_kp;
-  return p == 128 ? 1u : 2u;
-}
+static void bus_run(void *bench, long long count) { run_cycles((acq_bench_t *)bench, count); }
 
 /* Acquisition settings, written the way software programs the receiver */
 static void program_receiver(acq_bench_t *b) {
-  static uint32_t coef[MSL_NFFT_MAX];
-  const acq_case_t *tc = b->tc;
-  int blocks = b->geom.blocks_per_sf;
-  double cd = span_dispersion(b->p, tc->cd_span);
-  int k;
+  msl_harness_bus_t bus = {b, bus_write, bus_read, bus_run};
+  msl_harness_start_t start;
 
   if (reg_read(b, MSL_ID) != MSL_ID_VALUE) acq_check(0, "ID register");
 
-  /* Bank 0 compensates the channel dispersion */
-  msl_channel_cd_bank(b->p, cd, 1550.0, b->geom.s / 2.0, coef);
-  reg_write(b, MSL_CD_ADDR, 0);
-  for (k = 0; k < b->geom.nfft; k++) reg_write(b, MSL_CD_DATA, coef[k]);
-
-  /* Labels, format, window and gains */
-  {
-    uint32_t cfg[MSL_CFG_WORDS];
-    memset(cfg, 0, sizeof(cfg));
-    msl_channel_pack_labels(msl_channel_config(b->channel), cfg);
-    for (k = 0; k < (int)MSL_CFG_LABEL_WORDS; k++)
-      reg_write(b, MSL_CFG_LABEL(k), msl_cfg_field(cfg, MSL_CFG_DMP_LABEL_LSB + 32 * k,
-                                                   k == MSL_CFG_LABEL_WORDS - 1 ? 8 : 32));
-  }
-  reg_write(b, MSL_CFG_MODE, (uint32_t)acq_format | (2u << 4));
-  reg_write(b, MSL_CFG_ING, 8u | (8u << 8));
-  for (k = 0; k < 4; k++) reg_write(b, MSL_CFG_SKEW(k), skew_code(tc->skew[k]));
-  reg_write(b, MSL_CFG_TIM, timing_kp(b->p) | (settings.tim_ki << 8));
-  reg_write(b, MSL_CFG_EQ, settings.mu_cma | (settings.mu_rde << 8) | (settings.mu_dd << 16));
-  reg_write(b, MSL_CFG_FRQ, settings.frq_kc | (settings.frq_kp << 8) | (settings.frq_ki << 16));
-  reg_write(b, MSL_CFG_DMP_SCALE, 16u | (16u << 8) | (16u << 16) | (16u << 24));
-  reg_write(b, MSL_FRM_LOSS, 4);
-
-  /* Dwell and timeout of each step, in cycles */
-  for (k = 1; k <= 8; k++) {
-    uint32_t dwell = k == 2 ? timing_dwell(b->p) : settings.dwell[k];
-    uint32_t timeout = k == 2 ? 2 * dwell : settings.timeout[k];
-    if (k == 6 && timeout == 0) timeout = (uint32_t)(5 * blocks + 400);
-    if (k == 8 && timeout == 0) timeout = (uint32_t)(4 * blocks + 400);
-    reg_write(b, MSL_SEQ_STEP(k), dwell | (timeout << 16));
-  }
-  reg_write(b, MSL_IRQ_STATUS, MSL_IRQ_ALL);
-
-  /* Apply and start */
-  reg_write(b, MSL_CMD, MSL_CMD_APPLY_NOW);
-  run_cycles(b, 4);
-  reg_write(b, MSL_CMD, MSL_CMD_START);
+  start.p = b->p;
+  start.geom = &b->geom;
+  start.channel = msl_channel_config(b->channel);
+  start.cd_span = b->tc->cd_span;
+  start.skew = b->tc->skew;
+  start.mode = (uint32_t)acq_format | (2u << 4);
+  start.llr_scale = 16u | (16u << 8) | (16u << 16) | (16u << 24);
+  start.timing_kp = timing_kp(b->p);
+  msl_harness_program(&bus, &start, &settings);
 }
 
 /* Print the loop states and the equalizer output spread */
@@ -607,7 +514,7 @@ static acq_bench_t *bench_new(const acq_case_t *tc) {
   if (msl_geom_init(&b->geom, tc->p) != 0) return NULL;
   msl_channel_defaults(&cfg, tc->p);
   cfg.seed = tc->seed + (uint32_t)(acq_draw * ACQ_DRAW_SEED_STEP);
-  cfg.cd_ps_nm = span_dispersion(tc->p, tc->cd_span);
+  cfg.cd_ps_nm = msl_harness_span_dispersion(tc->p, tc->cd_span);
   cfg.pol_theta = tc->pol_theta;
   cfg.pol_phase = tc->pol_phase;
   for (k = 0; k < 4; k++) cfg.skew[k] = tc->skew[k] + tc->timing_phase;
@@ -743,13 +650,10 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
   acq_check(r->acquire_symbols <= ACQ_TARGET_SYMBOLS, what);
 
   /* Shorten the timing step for relocks and commit the tracking gain */
-  if (relock_dwell2 > 0) reg_write(b, MSL_SEQ_STEP(2), relock_dwell2 | (2 * relock_dwell2 << 16));
-  if (track_kp >= 0 && (uint32_t)track_kp != timing_kp(b->p)) {
-    uint32_t sf;
-    reg_write(b, MSL_CFG_TIM, (uint32_t)track_kp | (settings.tim_ki << 8));
-    sf = reg_read(b, MSL_SF_COUNT);
-    reg_write(b, MSL_COMMIT_SF, sf + 2);
-    printf("  proportional gain shift %d committed at superframe %u\n", track_kp, sf + 2);
+  {
+    msl_harness_bus_t bus = {b, bus_write, bus_read, bus_run};
+    long long sf = msl_harness_track(&bus, relock_dwell2, &settings, track_kp, timing_kp(b->p));
+    if (sf >= 0) printf("  proportional gain shift %d committed at superframe %u\n", track_kp, (uint32_t)sf);
   }
 
   /* Bit errors of each superframe from lock, on request */

@@ -5,17 +5,10 @@
 #include <string.h>
 #include <time.h>
 
-#include "msl_channel.h"
-#include "msl_model.h"
-#include "msl_regs.h"
-
-#ifndef M_PI
-#define M_PI 3.14159265358979323846
-#endif
+#include "../msl_harness.h"
 
 #define PEN_CLOCK_HZ 480e6
 #define PEN_SF_RING 8
-#define PEN_APB_WAIT 64
 #define PEN_RESET_CYCLES 10
 #define PEN_ACQUIRE_LIMIT 3000000LL
 #define PEN_RING 64
@@ -70,26 +63,13 @@ typedef struct {
 } pen_case_t;
 
 /* Register settings, those of the acquisition harness */
-typedef struct {
-  uint32_t tim_kp, tim_ki, mu_cma, mu_rde, mu_dd, frq_kc, frq_kp, frq_ki;
-  uint32_t dwell[9];
-  uint32_t timeout[9];
-} pen_settings_t;
+static msl_harness_settings_t settings = MSL_HARNESS_SETTINGS;
 
-static pen_settings_t settings = {
-    2, 0, 7, 9, 8, 6, 1, 3,
-    {0, 4, 0, 4000, 1000, 1000, 0, 0, 0},
-    {0, 2000, 0, 8000, 4000, 4000, 0, 200, 0},
-};
-
-/* Proportional gain of the cold start, the build's own when negative. tim_kp above is the gain
-   after lock. */
+/* Proportional gain of the cold start, the build's own when negative, and the gain after lock */
 static int cold_kp = -1;
+static const int track_kp = 2;
 
-static uint32_t timing_kp(int p) {
-  if (cold_kp >= 0) return (uint32_t)cold_kp;
-  return p == 128 ? 1u : 2u;
-}
+static uint32_t timing_kp(int p) { return msl_harness_timing_kp(p, cold_kp); }
 
 /* Twins and genies that stand in for units of the chain */
 typedef struct {
@@ -763,25 +743,10 @@ static void bench_cycle(pen_bench_t *b) {
   record_tx(b);
 }
 
+static void bench_step(void *bench) { bench_cycle((pen_bench_t *)bench); }
+
 static int bench_apb(pen_bench_t *b, int write, uint32_t addr, uint32_t data, uint32_t *rdata) {
-  int wait = 0, err;
-  b->in.psel = 1;
-  b->in.penable = 0;
-  b->in.pwrite = write;
-  b->in.paddr = (int)addr;
-  b->in.pwdata = data;
-  b->in.pstrb = write ? 0xf : 0;
-  bench_cycle(b);
-  b->in.penable = 1;
-  do {
-    bench_cycle(b);
-  } while (!b->out.pready && ++wait < PEN_APB_WAIT);
-  err = b->out.pready ? b->out.pslverr : 1;
-  if (rdata) *rdata = b->out.prdata;
-  b->in.psel = 0;
-  b->in.penable = 0;
-  b->in.pwrite = 0;
-  b->in.pstrb = 0;
+  int err = msl_harness_apb(&b->in, &b->out, bench_step, b, write, addr, data, rdata);
   if (err) b->apb_errors++;
   return err;
 }
@@ -792,69 +757,35 @@ static void run_cycles(pen_bench_t *b, long long count) {
   while (count-- > 0) bench_cycle(b);
 }
 
-static double span_dispersion(int p, double fraction) {
-  msl_geom_t g;
-  if (msl_geom_init(&g, p) != 0) return 0.0;
-  return fraction * g.cd_span * M_PI / msl_channel_cd_theta(p, 1.0, 1550.0);
+static void bus_write(void *bench, uint32_t addr, uint32_t data) {
+  reg_write((pen_bench_t *)bench, addr, data);
 }
 
-/* Skew code that cancels a lane delay, offset by five samples as the acquisition harness does */
-static uint32_t skew_code(double skew) {
-  int code = (int)floor((5.0 - skew) * 64.0 + 0.5);
-  return (uint32_t)(code & 0x3ff);
+static uint32_t bus_read(void *bench, uint32_t addr) {
+  uint32_t value = 0;
+  bench_apb((pen_bench_t *)bench, 0, addr, 0, &value);
+  return value;
 }
+
+static void bus_run(void *bench, long long count) { run_cycles((pen_bench_t *)bench, count); }
 
 static void program_receiver(pen_bench_t *b) {
-  static uint32_t coef[MSL_NFFT_MAX];
-  const pen_case_t *tc = b->tc;
-  int blocks = b->geom.blocks_per_sf, k;
-  uint32_t cfg[MSL_CFG_WORDS];
-
-  /* Dispersion bank, labels and settings */
-  msl_channel_cd_bank(b->p, span_dispersion(b->p, tc->cd_span), 1550.0, b->geom.s / 2.0, coef);
-  reg_write(b, MSL_CD_ADDR, 0);
-  for (k = 0; k < b->geom.nfft; k++) reg_write(b, MSL_CD_DATA, coef[k]);
-  memset(cfg, 0, sizeof(cfg));
-  msl_channel_pack_labels(msl_channel_config(b->channel), cfg);
-  for (k = 0; k < (int)MSL_CFG_LABEL_WORDS; k++)
-    reg_write(b, MSL_CFG_LABEL(k),
-              msl_cfg_field(cfg, MSL_CFG_DMP_LABEL_LSB + 32 * k, k == MSL_CFG_LABEL_WORDS - 1 ? 8 : 32));
-  reg_write(b, MSL_CFG_MODE, (uint32_t)tc->fmt | ((uint32_t)tc->window_code << 4));
-  reg_write(b, MSL_CFG_ING, 8u | (8u << 8));
-  for (k = 0; k < 4; k++) reg_write(b, MSL_CFG_SKEW(k), skew_code(tc->skew[k]));
-  reg_write(b, MSL_CFG_TIM, timing_kp(b->p) | (settings.tim_ki << 8));
-  reg_write(b, MSL_CFG_EQ, settings.mu_cma | (settings.mu_rde << 8) | (settings.mu_dd << 16));
-  reg_write(b, MSL_CFG_FRQ, settings.frq_kc | (settings.frq_kp << 8) | (settings.frq_ki << 16));
-  reg_write(b, MSL_CFG_DMP_SCALE, (uint32_t)tc->llr_scale * 0x01010101u);
-  reg_write(b, MSL_FRM_LOSS, 4);
-
-  /* Step dwells and timeouts, with the timing dwell of the acquisition harness */
-  for (k = 1; k <= 8; k++) {
-    uint32_t dwell = settings.dwell[k], timeout = settings.timeout[k];
-    if (k == 2) {
-      dwell = b->p == 32 ? 1000u : 3000u;
-      timeout = 2 * dwell;
-    }
-    if (k == 6 && timeout == 0) timeout = (uint32_t)(5 * blocks + 400);
-    if (k == 8 && timeout == 0) timeout = (uint32_t)(4 * blocks + 400);
-    reg_write(b, MSL_SEQ_STEP(k), dwell | (timeout << 16));
-  }
-  reg_write(b, MSL_IRQ_STATUS, MSL_IRQ_ALL);
-  reg_write(b, MSL_CMD, MSL_CMD_APPLY_NOW);
-  run_cycles(b, 4);
-  reg_write(b, MSL_CMD, MSL_CMD_START);
+  msl_harness_bus_t bus = {b, bus_write, bus_read, bus_run};
+  msl_harness_start_t start;
+  start.p = b->p;
+  start.geom = &b->geom;
+  start.channel = msl_channel_config(b->channel);
+  start.cd_span = b->tc->cd_span;
+  start.skew = b->tc->skew;
+  start.mode = (uint32_t)b->tc->fmt | ((uint32_t)b->tc->window_code << 4);
+  start.llr_scale = (uint32_t)b->tc->llr_scale * 0x01010101u;
+  start.timing_kp = timing_kp(b->p);
+  msl_harness_program(&bus, &start, &settings);
 }
 
-/* Shorten the timing step of a relock and commit the gain after lock, as the acquisition harness
-   does */
 static void program_tracking(pen_bench_t *b) {
-  uint32_t sf = 0;
-  reg_write(b, MSL_SEQ_STEP(2), 512u | (1024u << 16));
-  if (settings.tim_kp != timing_kp(b->p)) {
-    reg_write(b, MSL_CFG_TIM, settings.tim_kp | (settings.tim_ki << 8));
-    bench_apb(b, 0, MSL_SF_COUNT, 0, &sf);
-    reg_write(b, MSL_COMMIT_SF, sf + 2);
-  }
+  msl_harness_bus_t bus = {b, bus_write, bus_read, bus_run};
+  msl_harness_track(&bus, MSL_HARNESS_RELOCK_DWELL, &settings, track_kp, timing_kp(b->p));
 }
 
 static pen_bench_t *bench_new(const pen_case_t *tc) {
@@ -866,7 +797,7 @@ static pen_bench_t *bench_new(const pen_case_t *tc) {
   b->p = tc->p;
   msl_channel_defaults(&cfg, tc->p);
   cfg.seed = tc->seed;
-  cfg.cd_ps_nm = span_dispersion(tc->p, tc->cd_span);
+  cfg.cd_ps_nm = msl_harness_span_dispersion(tc->p, tc->cd_span);
   cfg.pol_theta = tc->pol_theta;
   cfg.pol_phase = tc->pol_phase;
   for (k = 0; k < 4; k++) cfg.skew[k] = tc->skew[k];
