@@ -834,7 +834,7 @@ seed. The Es/N0 points run 0.5 dB apart from 0.5 dB below to 3.0 dB above the
 theoretical Es/N0 at BER 1e-2, each scored until 400 errors or 8 superframes.
 The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
 
-.. list-table:: Whole chain from the ADC against its floating-point twin, same tree
+.. list-table:: Whole chain from the ADC against its floating-point twin
    :header-rows: 1
 
    * - Build
@@ -846,53 +846,65 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
      - Verdict (limit 0.3)
    * - large
      - QPSK
-     - 7.63
-     - 7.44
-     - 0.19
-     - -0.01 to 0.37
+     - 7.53
+     - 7.52
+     - 0.02
+     - -0.20 to 0.25
      - pass
    * - large
      - 16QAM
-     - not reached
-     - not reached
-     - -
-     - -
-     - FAIL
+     - 14.20
+     - 14.23
+     - -0.03
+     - -0.21 to 0.14
+     - pass
    * - large
      - 32QAM
-     - no lock
-     - no lock
+     - not rerun
+     - not rerun
      - -
      - -
-     - FAIL
+     - not run
    * - large
      - 64QAM
-     - no lock
-     - no lock
+     - not rerun
+     - not rerun
      - -
      - -
-     - FAIL
+     - not run
    * - small
      - QPSK
-     - 7.87
-     - 7.47
-     - 0.39
-     - 0.15 to 0.56
-     - FAIL
+     - 7.56
+     - 7.62
+     - -0.06
+     - -0.27 to 0.20
+     - pass
    * - small
      - 16QAM
-     - not reached (BER 1.2e-2 at 17 dB)
-     - 14.70
-     - over 2.3
+     - not rerun
+     - not rerun
      - -
-     - FAIL
+     - -
+     - not run
    * - small
      - 32QAM
-     - no lock
-     - no lock
+     - not reached (1.92e-2 at 21 dB)
+     - not reached (1.22e-2 at 21 dB)
      - -
      - -
      - FAIL
+
+The table comes from the whole-chain step of ``make accuracy`` (``penalty.py
+--mode accuracy``), run one curve at a time on the tree that holds the
+ring-selected coarse estimate, on a loaded machine. Three rows were not rerun
+for lack of processor time. In the small build at 32QAM neither chain gets
+below 1e-2 from 17 to 21 dB, while theory reaches 1e-2 at 17.75 dB, so the
+floor is shared by the floating-point twin. With the equalizer replaced by
+its floating-point stand-in, the LLR-sign errors at 21 dB fell from 2,259 to
+1,684 in 117,800 bits (1,504 with every stage ideal), and with the carrier
+recovery replaced they stayed at 2,241. Each point holds two superframes and
+the errors come in bursts, so this points at the equalizer without settling
+it.
 
 Implementation penalty
 ----------------------
@@ -1448,8 +1460,9 @@ timing step of every build is shortened to 512 cycles, because the integral
 path keeps the clock through a loss of lock. The testbenches and both
 harnesses program this sequence.
 
-The last full run of ``make acquisition DRAWS=8`` passed all of its 360
-checks. Symbols are counted to the first valid LLR beat from reset release,
+The last full run of ``make acquisition DRAWS=8``, on the tree that holds the
+ring-selected coarse estimate, passed all of its 360 checks and gave the
+table below to the symbol. Symbols are counted to the first valid LLR beat from reset release,
 and the BER is taken over four superframes from two superframes after lock.
 
 .. list-table:: Cold start over eight channel draws per offset, ``make acquisition DRAWS=8``
@@ -1504,6 +1517,16 @@ and the BER is taken over four superframes from two superframes after lock.
      - 544,960
      - 1.80e-3
      - 0.0130
+
+Every step before the frame search lasts its programmed dwell. A large-build
+cold start therefore spends 305,152 symbols on register programming and the
+dispersion step, 374,272 in the timing step, 509,440 in CMA, 137,728 in RDE
+and 120,832 in the frequency step. The small build spends 87,040, 187,136,
+254,720, 68,864 and 60,416. Only the frame search, alignment and tracking
+steps vary between draws (18,816 to 59,776 symbols large, 13,184 to 54,144
+small), and they make up the whole spread of the table. The slowest large
+cold start leaves a margin of 24.6% to the 2,000,000 symbols of the
+specification.
 
 In the same run a relock after loss of signal took 873,344 symbols large and
 439,680 small, a relock after a timing range error 921,472 and 492,416, and a

@@ -720,10 +720,13 @@ not covered.
   floating-point twin at BER 1e-2 against 0.3 dB, while every other format of
   both builds is within 0.05 dB. Both chains level off near 24 dB just under
   1e-2 there, so the crossing moves by tenths of a dB with small changes (it
-  gave 0.10 and 0.295 dB on two earlier trees of this landing). The
-  whole-chain accuracy of `make accuracy` has been measured only on the tree
-  before the fixes of this landing, where it failed for every format but
-  large-build QPSK.
+  gave 0.10 and 0.295 dB on two earlier trees). The whole-chain accuracy of
+  `make accuracy` now passes for QPSK in both builds and for 16QAM in the
+  large build (at most 0.03 dB from the floating-point twin). Small-build
+  32QAM fails, because neither the fixed-point chain nor its twin reaches
+  1e-2 by 21 dB (1.92e-2 and 1.22e-2). Large-build 32QAM and 64QAM and
+  small-build 16QAM were not rerun, and `model_rx_accuracy` was not rerun
+  outside `make regress`.
 - In the small build one channel draw in eight at +/-2.5 GHz shows an NCO
   jitter of 0.013 sample rms, against at most 0.0089 before the frequency
   change. The timing settings of the small build did not change, and this was
