@@ -14,15 +14,20 @@ export VERILOG_FILES := $(shell cd $(MSL_REPO) && \
     (+incdir+*|//*|"") ;; \
     (*) echo "$(MSL_REPO)/$$line" ;; \
   esac; done; }; read_list < rtl/msl_$(MSL_BUILD).f)
+# Add a layout wrapper of syn/pnr named after the module, if there is one
+export VERILOG_FILES += $(wildcard $(MSL_REPO)/syn/pnr/$(MSL_MODULE).v)
 export VERILOG_INCLUDE_DIRS = $(MSL_REPO)/rtl/include $(MSL_REPO)/rtl/include/$(MSL_BUILD)
 export VERILOG_DEFINES = -D MSL_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(subst =, ,$(subst $(comma), ,$(MSL_PARAMS)))
 export SDC_FILE = $(MSL_REPO)/syn/pnr/msl.sdc
 
 # Read with slang and map general multipliers as Booth arrays, as make synth does
+# Set MSL_BOOTH=0 where a multiplier has a tied operand, because make synth
+# found plain shifted adds shallower than a Booth array for a constant
+MSL_BOOTH ?= 1
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_OPERATIONS_ARGS = -booth -extra-map $(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+export SYNTH_OPERATIONS_ARGS = $(if $(filter 1,$(MSL_BOOTH)),-booth) -extra-map $(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 export ADDER_MAP_FILE =
 
 # Map the large delay lines to the register-file macros
