@@ -48,3 +48,10 @@ export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# Raise the hold buffer limit where MSL_HOLD_BUFFERS gives a percentage
+ifneq ($(MSL_HOLD_BUFFERS),)
+export MSL_HOLD_BUFFERS
+export PRE_CTS_TCL = $(MSL_REPO)/syn/pnr/hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MSL_REPO)/syn/pnr/hold.tcl
+endif
