@@ -520,29 +520,74 @@ platform. The flow runs in place and writes its work under `build/pnr/`.
 Every layout uses one config (`syn/pnr/config.mk`) and one SDC
 (`syn/pnr/msl.sdc`). Each line of `syn/pnr/blocks.list` names one layout: a
 name, the module, the build and any flow variables. `MSL_PARAMS` sets module
-parameters (`MSL_PARAMS=W_IN=28,N_IT=10`), and `CORE_UTILIZATION` or
-`PLACE_DENSITY` changes the floorplan. One layout runs at a time with
-`PNR_CORES` threads (2 by default) and at most `PNR_TIME_LIMIT` seconds
-(4 hours). To run some of them, name them:
+parameters (`MSL_PARAMS=W_IN=28,N_IT=10`), `CORE_UTILIZATION` or
+`PLACE_DENSITY` changes the floorplan, `MSL_BOOTH=0` maps the multipliers as
+plain shifted adds, and `MSL_HOLD_BUFFERS` raises the number of hold buffers
+that timing repair may insert, in percent of the cell count (20 by default).
+A wrapper `syn/pnr/<module>.v` is read in place of the module where one
+exists. One layout runs at a time with `PNR_CORES` threads (2 by default) and
+at most `PNR_TIME_LIMIT` seconds (4 hours). To run some of them, name them:
 
 ```
 make pnr PNR_BLOCKS="cdc_round cpr_ctrl_large"
 ```
 
-`syn/pnr/report.py` then writes `build/pnr/summary.md`, and the target fails
-if any layout misses. A layout passes when every net with two or more pins is
-routed, the detailed router leaves no DRC violation, and neither corner has
-negative setup or hold slack after routing.
+To run two at a time, give each its own build folder so that their logs stay
+apart:
+
+```
+make pnr PNR_BLOCKS="cdc_round" PNR_CORES=1 BUILD_DIR=build/pnrA &
+make pnr PNR_BLOCKS="cdc_coef" PNR_CORES=1 BUILD_DIR=build/pnrB &
+```
+
+`syn/pnr/report.py` then writes `summary.md` in the build folder, and the
+target fails if any layout misses. A layout passes when every net with two or
+more pins is routed, the detailed router leaves no DRC violation, and neither
+corner has negative setup or hold slack after routing.
 
 ### What is laid out
 
 The design is far past the 40,000 cells that one layout can take, so it is
-laid out unit by unit. Each leaf module is laid out whole with the helpers it
-contains. A module whose source does not depend on the build is laid out
-once, from the large build. A module that reads the build configuration is
-laid out in each build, and a module with parameters once per parameter set
-that the design uses. `msl_fft_bfly` is listed with its twiddle on ports, so
-its twiddle products are general multipliers.
+laid out module by module. Each leaf module is laid out whole with the
+helpers it contains. A module whose source does not depend on the build is
+laid out once, from the large build. A module that reads the build
+configuration is laid out in each build, and a module with parameters once
+per parameter set that the design uses. `msl_fft_bfly` is laid out with its
+twiddle on ports, where its twiddle products are general multipliers, and
+through the wrapper `syn/pnr/msl_fft_bfly_tied.v` with the four twiddles that
+missed the clock in `make synth` before the products were split. The wrapper
+ties the twiddle as the FFT stage does, so the products become shifted adds.
+The control unit (`msl_ctrl`) is laid out whole in each build, so that the
+wires between the register file, the sequencer and the monitor are covered.
+
+Modules past 40,000 cells are split at a module boundary or laid out at a
+reduced size that keeps their structure:
+
+| Module | Cells, large / small (`make synth`) | Layout | Why it stands for the module |
+|---|---|---|---|
+| `msl_demap_llr` | 73,868 / 34,005 | `demap_llr_small`, the small build (32 points, 5 LLR slots, 8 bits) | The lane has the same point metrics, group and set minimum trees and LLR scaling in both builds. The large build adds 32 points, one slot and one bit. |
+| `msl_cdc_ted` | 226,314 / 171,394 | `cdc_ted_term`, one bin-pair term | The detector is 98 (large) or 74 (small) copies of this term and a registered adder tree. The tree is not laid out. |
+| `msl_eq_lane` | 194,484 / 143,771 | `eq_tree_lane_large`, `eq_tree_lane_small`, its adder trees (30 and 22 terms) | The 60 (large) or 44 (small) complex tap products are written in the lane itself, so they cannot be split out. They are not laid out. |
+| `msl_eq_grad` | 40,062 / 40,062 | `eq_tree_grad`, its adder tree (16 terms) | The 16 complex products are written in the module and are not laid out. |
+| `msl_eq_tap_bank` | 168,057 / 123,072 | none | The bank is 60 (large) or 44 (small) equal words. The tap count is set by the build configuration, not by a parameter, so no smaller bank can be built. |
+
+The equalizer modules need a smaller tap count to be laid out whole. With a
+layout configuration of `EQ_TAPS = 3` (the include `msl_cfg.vh` of a build,
+which elaborates cleanly with slang), the tap bank would have 12 words and
+the lane 12 complex products, about a fifth of the large build, and every
+word, product and tree would keep its form. This configuration is not in the
+repository.
+
+The units that hold repeated lanes (`msl_ingest`, `msl_ing_lane`,
+`msl_ing_gs`, `msl_timing`, `msl_tim_lane`, `msl_cdc`, `msl_equalizer`,
+`msl_freq`, `msl_cpr`, `msl_cpr_est`, `msl_frame`, `msl_demap`, `msl_top`)
+are past 40,000 cells with their lanes. They are to be laid out at P = 32
+(`rtl/msl_p32.f`), which keeps one sub-block per cycle, 15 taps, 9 bits and
+every format with a quarter of the lanes, with each lane placed as a hard
+block from its own layout (the flow's `BLOCKS` variable and its
+`generate_abstract` step). The config does not set this up yet, so none of
+these units is laid out, and the wires between a unit and its lanes are not
+covered. The FFT cores and stages hold only wires between their butterflies.
 
 ### Constraints and corners
 
@@ -563,7 +608,10 @@ corner and repairs setup and hold at both. `syn/pnr/signoff.tcl` takes the
 slacks from the routed database with the extracted parasitics, once per
 corner. The die is set by `CORE_UTILIZATION` (50% by default). `msl_cpr_ctrl`
 has 810 port bits and about 130 cells, so its die is sized for its pins
-(`CORE_UTILIZATION=4`).
+(`CORE_UTILIZATION=4`). The APB inputs of `msl_regs_apb` and the reset go
+straight to flops, and their hold repair needs more buffers than the flow
+allows by default, so that layout allows up to twice its cell count
+(`MSL_HOLD_BUFFERS=200`).
 
 ### Results
 
@@ -764,16 +812,18 @@ not covered.
   a build and 1.30 times that of a run, so a coverage `make test` would take
   about 4,500 processor seconds more than today and does not fit the CI
   budget as it stands. It is therefore not part of `.ci/run`.
-- `make pnr` has laid out 9 of the 37 lines of `syn/pnr/blocks.list`, and
-  all 9 pass. The two `msl_seq` layouts were stopped in detailed routing for
-  lack of time, and the other 26 lines were not started. The units that hold
-  repeated lanes (`msl_ingest`, `msl_timing`, `msl_cdc`, `msl_equalizer`,
-  `msl_freq`, `msl_cpr`, `msl_frame`, `msl_demap`, `msl_ctrl`, `msl_top`,
-  `msl_ing_lane`, `msl_tim_lane`, `msl_ing_gs`, `msl_cpr_est`) are past
-  40,000 cells whole and need their lanes as abstracts, which the flow does
-  not set up. `msl_cdc_ted`, `msl_eq_lane`, `msl_eq_grad`, and in the large
-  build `msl_demap_llr` and `msl_eq_tap_bank`, are past 40,000 cells, and no
-  reduced parameter set for them has been chosen.
+- `make pnr` has laid out 9 of the 44 lines of `syn/pnr/blocks.list`, and
+  all 9 pass. `regs_apb` stopped in clock-tree synthesis when hold repair
+  reached the flow's default limit of 20% of the cells in buffers, after 145
+  buffers, with -35.0 ps left of -52.0 ps. Its line now allows 200% and has
+  not been run again. `seq_small` was stopped by a one-hour limit in detailed
+  routing with 446 violations left in the second iteration, and `seq_large`
+  was not run again. The other 32 lines were not finished, on a machine whose
+  cores went to the regression. The units that hold lanes, the equalizer
+  products and tap bank, and the adder tree of `msl_cdc_ted` are not laid
+  out. The tied butterflies carry the twiddles that missed before the
+  product split, not the current worst one. `signoff.tcl` falls back to
+  placement parasitics without a warning when the flow leaves no SPEF file.
 - The gate-level `top_e2e_p32` has been run with the control netlist only
   (`make gate`). The frame netlist passed its reset run but was not run at
   the top level. A flat synthesis of the carrier recovery was stopped
