@@ -690,32 +690,30 @@ not covered.
   floating-point twin), but removing it gave no gain in the chain, so it
   stays. After a switch from a locked format 32QAM runs at 4.8e-2 to 5.4e-2
   at 19 dB at P = 32 (theory 3.3e-3, `top_switch_*_qam32_p32`).
-- The top-level tests of the dense formats have not been rerun at full width
-  since the fixes of this landing (the Gram-Schmidt rounding, the frequency
-  tracking, the 32QAM lift, the 64QAM CMA step and the format gain of the
-  equalizer), so `top_fmt_qam32_small`, `top_fmt_*_large`, the full-width
-  `top_switch_*`, `top_acquire_qam*`, `top_taps_*` and `top_monitor_*` runs,
-  stay listed. `top_acquire_large` (1,539,968 symbols to the first valid
-  LLR at +2.5 GHz, BER 1.51e-3 after lock) and `top_acquire_plus_small`
-  (704,128 symbols, 1.53e-3 after lock, 1.78e-3 after the relock) now pass
-  (`make regress`), so every QPSK acquisition run at the top level is below
-  1e-2 after lock. At P = 32 `top_fmt_qpsk_p32` (BER
-  1.21e-3 at 10 dB) and `top_fmt_qam16_p32` (1.81e-3 at 17 dB, 1.01 dB from
-  theory) now pass, and so do `top_fmt_qpsk_small` (3.81e-3 at 9 dB, 0.48 dB
-  from theory) and `top_fmt_qam16_small` (4.46e-3 at 16 dB, 1.00 dB from
-  theory, exactly on its budget). `top_fmt_qam32_small` does not lock (the
-  32QAM cold start).
-- The monitor's EVM SNR fails its tolerance for 32QAM. At P = 32 after the
-  fixes of this landing it is within 0.6 dB of the ideal receiver for QPSK
-  and 16QAM, but 2.5 to 3.0 dB below it for 32QAM and 0.7 to 3.0 dB below
-  for 64QAM (`top_monitor_p32`). The specification allows 0.5 dB above and
-  the format's penalty budget plus 0.5 dB below, where theory gives a BER of
-  1e-4 to 1e-2, and the testbench now checks exactly that. The 32QAM
-  shortfall matches the phase-estimate error of the item above: about 6
-  degrees rms puts an error term near -19.6 dB, which costs about 3 dB of EVM
-  SNR at 20 dB. `top_monitor_small` gives 32QAM 2.8 dB below the ideal
-  receiver at 20 dB (2.0 dB allowed) and QPSK 0.49 dB above at 8 dB. The
-  large build has not been rerun.
+- The dense formats at the top level, from the complete `make regress` on
+  this tree: `top_fmt_qam16_large` finds no valid LLR within 2,000,000
+  symbols, and `top_fmt_qam32_p32` and `top_fmt_qam32_small` find no 32QAM
+  lock. The formats flow of the testbench acquires with KC 6 in every
+  format, where `doc/units/freq.rst` asks for KC 8 (16QAM) or 10 (32QAM)
+  during acquisition, so its coarse word came 81,440 units off (16QAM, large)
+  and 144,736 off (32QAM, small), and the large build leaves no time for a
+  second try. The testbench fault is not fixed yet. `top_fmt_qam32_large`
+  locks and runs at 5.56e-2 at 19 dB (4.22 dB from theory), and
+  `top_fmt_qam64_large` at 1.17e-2 at 22 dB (2.53 dB), the floors described
+  above. `top_acquire_qam16_large` and `top_acquire_qam64_large` pass, and `top_acquire_qam32_p32` and
+  `top_acquire_qam32_small` lock and then miss 1e-2 (3.7e-2 and 3.2e-2, the
+  32QAM floor). Every QPSK run passes in every build, `top_fmt_qpsk_large` at
+  3.28e-3 at 8 dB (0.31 dB from theory) after a lock at 1,923,328 symbols,
+  and `top_fmt_qam16_p32` and `top_fmt_qam16_small` pass at 1.03 and 1.01 dB
+  from theory, past the 1.0 dB budget and inside the testbench's allowance
+  for the count of one run.
+- The monitor's EVM SNR fails its tolerance for 32QAM. At 20 dB it reads
+  2.5 to 2.8 dB below the ideal receiver in all three builds
+  (`top_monitor_p32`, `top_monitor_small`, `top_monitor_large`) against the
+  2.0 dB allowed, because of the phase-estimate error of the item above
+  (about 6 degrees rms puts an error term near -19.6 dB). QPSK and 16QAM are
+  within 0.6 dB, but QPSK at 8 dB reads 0.46 to 0.53 dB above the ideal
+  receiver against the 0.5 dB allowed, which is the spread of one interval.
 - After a commit from QPSK to 32QAM on a clean channel, 10 to 30% of the
   32QAM symbols of the first two superframes carried bit errors. Three causes
   were found and fixed: the ingest's truncated Gram-Schmidt step, the 32QAM
@@ -727,21 +725,23 @@ not covered.
   regress`) now corrects and counts every slip, but 14 symbols of the first
   32QAM superframe after the commit carry one or two bit errors on the
   noise-free channel. `top_slip_switch_large` has not been rerun.
-- `top_reconfig_minus_small`, which passed before the frequency-tracking and
-  equalizer changes of the previous landing, now misses its bank-change
-  target by a hair: BER ratio 1.504 against 1.5 (384 errors in 62,992 bits
-  after the boundary against 4.05e-3 in the steady state) after a bank
-  written with the delay-keeping phase at -2.5 GHz with one sample of
-  residual dispersion (`make regress`). Its format change (1.020) and the
-  saturation burst across the bank swap pass. The count of 384 errors has a
-  binomial spread of about 5%, so the miss is within the noise of one run,
-  but it is a miss and was not looked into further.
+- The dispersion bank change costs more than it did on earlier trees, and
+  `top_reconfig_large` (1.509) and `top_reconfig_minus_small` (1.504) miss
+  the target of 1.5, with `top_reconfig_plus_large` (1.479) and
+  `top_reconfig_minus_large` (1.449) close to it (`make regress`). In each
+  case one sample of residual dispersion moves from the equalizer into the
+  bank. The earlier figures were 1.146 to 1.271, and every bank ratio rose
+  (P = 32 1.202 to 1.355, small 1.236 to 1.397, large 1.146 to 1.509), while
+  the format and window ratios did not move. The excess of
+  `top_reconfig_large` (338 errors in 62,992 bits against 224 expected) is
+  7.6 standard deviations, so it is a real transient and not the spread of
+  one run. The change that made it worse has not been found.
 - A bank change that moves more than one sample of residual dispersion from
   the equalizer into the bank misses the reconfiguration target (BER ratio
-  1.669 for two samples, `top_reconfig_residual2_p32`, and 4.317 for four,
-  `top_reconfig_residual4_p32`, against 1.5). The specification now limits a
-  bank change to one sample and tells you to split a larger move. A larger
-  decision-directed step after the change makes it worse.
+  2.410 for two samples, `top_reconfig_residual2_p32`, and 10.773 for four,
+  `top_reconfig_residual4_p32`, against 1.5, up from 1.669 and 4.317 on an
+  earlier tree). The specification limits a bank change to one sample and
+  tells you to split a larger move.
 - At a carrier drift of 1e12 Hz/s the frequency loop lags by 291 units
   (2^-24 turn per symbol) large and 583 small, over the 256-unit residual
   bound, which holds up to 8.8e11 and 4.4e11 Hz/s. A drift integrator in the
@@ -755,15 +755,17 @@ not covered.
 - The equalizer's phase pin holds the sum of the two row phases, so a phase
   bias on one polarization only turns the rows apart at half its size. No
   test applies unequal biases.
-- The full-width `top_loops_converge_*` and `top_loops_cd_edge_*` have not
-  been run with the present flow of the test, which runs the carrier drift
-  from a clean lock before the update-loop measurement and judges the delay
-  that the NCO and the sampling clock add together. `top_loops_converge_small`
-  failed in the old flow for the testbench fault that this fixed.
-- Every test of the new format-switch, dense cold start and tap-phase flows
-  in the small and large builds (`top_switch_*_small`, `top_switch_*_large`,
-  `top_acquire_qam*_small`, `top_acquire_qam*_large`, `top_taps_small`,
-  `top_taps_large`) is registered in `make regress` and has not been run.
+- `top_loops_cd_edge_large` relocks after the carrier step to +2.5 GHz with
+  dispersion at the full span in 91,264 symbols without a range error, but
+  the NCO and the sampling clock add 4.989 samples against a bank change of
+  5.208 (0.1 allowed), and 14 bits in 62,992 are in error after the relock.
+  The same check passes at P = 32 (0.016 off) and in the small build (0.010
+  off). The judgement comes a fixed number of superframes after the relock,
+  which is half as many loop updates in the large build, and whether the
+  loop has not settled or keeps an offset is not known. The full-width
+  `top_loops_converge_small` and `top_loops_converge_large` now pass (update
+  loop 54 and 53 cycles as specified, the 1e12 Hz/s drift held with 1 and 3
+  bit errors).
 - `model_rx_accuracy` fails on small-build 32QAM, 0.69 dB from the
   floating-point twin at BER 1e-2 against 0.3 dB, while every other format of
   both builds is within 0.05 dB. Both chains level off near 24 dB just under
@@ -830,12 +832,12 @@ not covered.
   unfinished after an hour, and the ingest, frequency, timing, demapper,
   equalizer and dispersion netlists have not been synthesized flat or
   simulated.
-- The formal proofs cover the control unit and the demapper stream only. The
-  progress bound is proved with every step timeout at 7 or less (the proof
-  with full 16-bit timeouts did not finish in 15 minutes), the chain of the
-  atomic commit through the units is argued from three proofs rather than
-  proved at the control unit, and a reset in mid-traffic is covered by
-  simulation only.
+- The progress bound is proved with every step timeout at 7 or less, because
+  the proof with full 16-bit timeouts did not finish in 15 minutes and an
+  `abc pdr` attempt stopped on undefined bits. The commit-chain proof
+  (`msl_chain`) covers the setting registers in each unit's top module, not
+  how the lanes use them, and its checker `msl_commit_chain_chk` was not
+  shown firing on a deliberate bug in simulation.
 - No P = 32 test can kill m24, because a P = 32 block holds one sub-block,
   so its row builds the small frame testbench.
 - slang `-Weverything` reports sign-conversion and mixed-width warnings in
