@@ -700,7 +700,9 @@ not covered.
   second try. The testbench fault is not fixed yet. `top_fmt_qam32_large`
   locks and runs at 5.56e-2 at 19 dB (4.22 dB from theory), and
   `top_fmt_qam64_large` at 1.17e-2 at 22 dB (2.53 dB), the floors described
-  above. `top_acquire_qam16_large` and `top_acquire_qam64_large` pass, and `top_acquire_qam32_p32` and
+  above. `top_acquire_qam16_large` and `top_acquire_qam64_large` pass, at
+  5.93e-3 and 9.91e-3 after lock against the bound of 1e-2 (theory 1.05e-3 at
+  16.5 and 22.5 dB), and `top_acquire_qam32_p32` and
   `top_acquire_qam32_small` lock and then miss 1e-2 (3.7e-2 and 3.2e-2, the
   32QAM floor). Every QPSK run passes in every build, `top_fmt_qpsk_large` at
   3.28e-3 at 8 dB (0.31 dB from theory) after a lock at 1,923,328 symbols,
