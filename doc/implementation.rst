@@ -1,0 +1,1365 @@
+Implementation
+==============
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes both shipped builds with Yosys (slang front end) onto
+the ASAP7 RVT cells and times them at 480 MHz (2.083 ns) with the slow-corner
+libraries. It runs outside CI, takes ``SYNTH_JOBS`` tool runs at a time (2 by
+default), and writes ``build/synth/summary.md`` with the tables below and
+``build/synth/modules.json`` with every figure per module.
+
+How the figures add up
+~~~~~~~~~~~~~~~~~~~~~~
+
+The whole design is far too large for one flat run, so the flow works on the
+hierarchy. It elaborates each build from ``msl_top`` and synthesizes every
+unique module (every module and parameter set) once. The units and every
+repeated module (lanes, FFT cores, butterflies, Farrow taps, Gram-Schmidt
+samples, CORDICs, rotators) are black boxes in their parent, so the cell
+count of a module is its own logic only. Small helpers (adder trees, sine
+tables, RAM wrappers, counters, gated registers) are flattened into their
+parent, and so are the FFT stages, which only wire their butterflies. A build total is the sum over its unique modules of the cell count
+times the number of instances in the build. Each Yosys or OpenROAD run is
+limited to 1,500 s and 5 GB, and a module whose run does not finish is listed
+as such and left out of the totals.
+
+Each module is timed on its own in OpenROAD (OpenSTA inside it) with
+registers assumed at its ports (80 ps clock-to-output on the inputs, 60 ps
+setup on the outputs). Before timing, every module is buffered as placement
+would buffer it, without wires (``buffer_ports -inputs`` and
+``repair_design -pre_placement``), because Yosys leaves the high-fanout nets
+unbuffered and an unbuffered net of a few hundred loads can take more than a
+clock period. The cell counts are the Yosys counts before this buffering.
+
+A parent is timed after its lanes. Every lane instance is modelled by the
+setup time that each of its input buses needs and the clock-to-output time of
+each output bus, both taken from the lane's own timing run (the worst over
+its parameter sets). A path that leaves a register in one module and ends in
+another is therefore timed in the parent with the logic on both sides. Only data
+pins are timed, because the resets are not buffered before placement.
+
+The FFT cores and ``msl_top`` hold only the wires between their lanes (two
+tie cells in a core, the two reset synchronizers in ``msl_top``). They are
+timed in OpenSTA alone, without the buffering step, because there is nothing
+to buffer. A core is timed in one run with all its butterflies as lanes,
+because the time of a run grows with the square of the number of ports that
+carry an input delay. ``msl_cdc`` is timed with the models of its two FFT
+cores. The figure for a bus is the worst slack over its bits.
+
+To repeat a run after a change, use
+``python3 syn/run_synth.py --reuse large small``. It keeps the netlist and the
+timing of every module whose own file, include files, flattened helpers and
+``syn/synth.tcl`` are older than its netlist and whose lane models are
+unchanged, and a butterfly batch only if its generated wrapper is unchanged.
+``--report-only`` rewrites the tables from ``modules.json``.
+
+FFT twiddles
+~~~~~~~~~~~~
+
+``msl_fft_bfly`` takes its twiddle through ports, so the netlist of the module
+alone carries four general 16x16 multipliers. The flow reads the twiddle that
+each FFT stage ties to each butterfly from the elaborated hierarchy and
+synthesizes the butterfly once per distinct twiddle and shift, 32 to a run.
+A generated wrapper (written under ``build/synth/`` by ``syn/run_synth.py``, not
+committed) drives the twiddle ports with the constant and is flattened, so the
+constant propagates into the products. These constant products are mapped as
+shifted adds without Booth recoding, because Booth recoding of a constant
+operand gave deeper trees. On one batch of 32 twiddles the worst slack went
+from -47.8 ps with Booth recoding to 338.9 ps without it. The trivial twiddles W^0 and -j (W^(N/4)) come out with no multiplier.
+Each twiddle product is formed as two 16x8 halves (the signed high byte and
+the unsigned low byte of the twiddle), both registered in the first cycle and
+added in the second, because a whole 16x16 constant product missed the clock
+by up to 230.1 ps.
+The build totals use the constant-twiddle butterflies. No other multiplier
+coefficient reaches a module port as a constant.
+
+What the figures leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Wires. No module is placed, so there is no wire load, no wire delay and no
+  routing between modules or inside them. The buffering above follows the
+  library's fanout, slew and capacitance limits only.
+- The clock tree. The clock is ideal, with no skew or insertion delay.
+- The reset tree and the asynchronous reset pins, which are not timed.
+- Hold checks, which are reported per module but not summarized.
+- Optimization across module boundaries. Logic in a lane that drives an
+  output its parent leaves open is kept, and constants reach a lane only
+  through the twiddle wrappers, so the totals are slightly high.
+- Paths that run straight through a lane from an input to an output. The
+  parent's model of a lane has no such arc. Only the control modules have
+  them (listed below), so a path through two of them inside ``msl_ctrl`` is not
+  timed.
+- The inside of the macros. The RAM and register-file macros are timed with
+  their liberty models and not synthesized, and their area is given apart
+  from the standard cells.
+
+Results
+~~~~~~~
+
+The tables list every module with a result in this run. Cells and area are per
+instance and exclude the lanes. The worst setup slack of a parent includes the
+paths into and out of its lanes. "Not timed" means that the module was
+synthesized but has no timing result.
+
+Large build
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameter sets
+     - Instances
+     - Cells each
+     - Area each (um2)
+     - Cells, all instances
+     - Worst setup slack (ps)
+   * - msl_cdc
+     - 1
+     - 1
+     - 34365
+     - 8883.2
+     - 34365
+     - 136.3
+   * - msl_cdc_cmul
+     - 1
+     - 1024
+     - 4310
+     - 584.0
+     - 4413440
+     - 298.1
+   * - msl_cdc_coef
+     - 1
+     - 512
+     - 347
+     - 56.5
+     - 177664
+     - 1730.4
+   * - msl_cdc_round
+     - 1
+     - 512
+     - 82
+     - 14.7
+     - 41984
+     - 1654.6
+   * - msl_cdc_ted
+     - 1
+     - 1
+     - 226314
+     - 31261.1
+     - 226314
+     - 163.9
+   * - msl_cordic
+     - 2
+     - 9
+     - 3286 to 4791
+     - 510.9 to 743.4
+     - 31079
+     - 907.4
+   * - msl_cpr
+     - 1
+     - 1
+     - 50152
+     - 6192.3
+     - 50152
+     - 238.3
+   * - msl_cpr_cov
+     - 1
+     - 256
+     - 4444
+     - 579.6
+     - 1137664
+     - 331.4
+   * - msl_cpr_ctrl
+     - 1
+     - 1
+     - 67
+     - 11.6
+     - 67
+     - 1693.1
+   * - msl_cpr_est
+     - 1
+     - 2
+     - 22430
+     - 4398.0
+     - 44860
+     - 286.7
+   * - msl_cpr_slicer
+     - 1
+     - 32
+     - 2198
+     - 306.9
+     - 70336
+     - 475.1
+   * - msl_cpr_unwrap
+     - 1
+     - 2
+     - 4761
+     - 508.8
+     - 9522
+     - 810.8
+   * - msl_cpr_window
+     - 1
+     - 2
+     - 8792
+     - 1502.4
+     - 17584
+     - 564.7
+   * - msl_ctrl
+     - 1
+     - 1
+     - 0
+     - 0.0
+     - 0
+     - 349.7
+   * - msl_demap
+     - 1
+     - 1
+     - 43078
+     - 7603.5
+     - 43078
+     - 280.0
+   * - msl_demap_llr
+     - 1
+     - 256
+     - 73868
+     - 8158.4
+     - 18910208
+     - 356.0
+   * - msl_eq_grad
+     - 1
+     - 60
+     - 40062
+     - 5628.7
+     - 2403720
+     - 582.2
+   * - msl_eq_lane
+     - 1
+     - 128
+     - 194484
+     - 26882.0
+     - 24893952
+     - 327.5
+   * - msl_eq_radius_error
+     - 1
+     - 32
+     - 2608
+     - 376.5
+     - 83456
+     - 636.1
+   * - msl_eq_tap_bank
+     - 1
+     - 1
+     - 168057
+     - 21436.6
+     - 168057
+     - -393.1
+   * - msl_equalizer
+     - 1
+     - 1
+     - 16720
+     - 2492.5
+     - 16720
+     - -645.7
+   * - msl_farrow_tap
+     - 2
+     - 2048
+     - 2186 to 2555
+     - 293.0 to 339.9
+     - 4854784
+     - 537.6
+   * - msl_fft_bfly
+     - 512
+     - 9216
+     - 564 to 3779
+     - 109.4 to 538.8
+     - 19955848
+     - 449.0
+   * - msl_fft_core
+     - 2
+     - 4
+     - 2
+     - 0.1
+     - 8
+     - 463.9
+   * - msl_frame
+     - 1
+     - 1
+     - 23650
+     - 7931.2
+     - 23650
+     - 1033.5
+   * - msl_frame_match
+     - 1
+     - 512
+     - 1408
+     - 200.4
+     - 720896
+     - 1261.4
+   * - msl_frame_rotate
+     - 1
+     - 256
+     - 156
+     - 21.8
+     - 39936
+     - 1576.0
+   * - msl_freq
+     - 1
+     - 1
+     - 26407
+     - 3890.4
+     - 26407
+     - 263.0
+   * - msl_freq_lane
+     - 1
+     - 128
+     - 1489
+     - 197.8
+     - 190592
+     - 506.6
+   * - msl_freq_pair
+     - 1
+     - 36
+     - 4373
+     - 575.0
+     - 157428
+     - 290.6
+   * - msl_freq_quartic
+     - 1
+     - 40
+     - 4440
+     - 581.7
+     - 177600
+     - 409.6
+   * - msl_ing_gs
+     - 1
+     - 2
+     - 48873
+     - 6594.0
+     - 97746
+     - 578.2
+   * - msl_ing_gs_sample
+     - 1
+     - 512
+     - 1598
+     - 220.3
+     - 818176
+     - 633.4
+   * - msl_ing_lane
+     - 1
+     - 4
+     - 72784
+     - 11128.4
+     - 291136
+     - 460.6
+   * - msl_ingest
+     - 1
+     - 1
+     - 348
+     - 59.7
+     - 348
+     - 575.2
+   * - msl_monitor
+     - 1
+     - 1
+     - 4460
+     - 723.0
+     - 4460
+     - 446.8
+   * - msl_regs
+     - 1
+     - 1
+     - 10845
+     - 1543.4
+     - 10845
+     - 1174.7
+   * - msl_regs_apb
+     - 1
+     - 1
+     - 375
+     - 54.5
+     - 375
+     - 1662.5
+   * - msl_rotate
+     - 2
+     - 544
+     - 3285 to 3517
+     - 427.4 to 455.4
+     - 1794464
+     - 505.7
+   * - msl_seq
+     - 1
+     - 1
+     - 1566
+     - 211.3
+     - 1566
+     - 367.7
+   * - msl_tim_lane
+     - 1
+     - 4
+     - 90960
+     - 13707.3
+     - 363840
+     - 400.5
+   * - msl_tim_nco
+     - 1
+     - 1
+     - 1752
+     - 256.4
+     - 1752
+     - 380.8
+   * - msl_timing
+     - 1
+     - 1
+     - 733
+     - 138.5
+     - 733
+     - 344.1
+   * - msl_top
+     - 1
+     - 1
+     - 12
+     - 4.0
+     - 12
+     - -709.0
+
+Instance-weighted total: 82306824 standard cells, 11.095 mm2 of standard-cell area, 0.018 mm2 of macros (134 fakeregfile_32x46, 29 fakeregfile_64x64).
+
+One FFT core (LOG2N=9, SHIFT_MASK=511), 2 in the build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Twiddles
+     - Butterflies
+     - 16x16 multipliers
+     - Cells
+     - Area (um2)
+   * - Through ports
+     - 2304
+     - 18432
+     - 13588992
+     - 1851407
+   * - Constant, 256 distinct
+     - 2304 (766 without a multiplier)
+     - 11272
+     - 5057937
+     - 764528
+
+One FFT core (LOG2N=9, SHIFT_MASK=0), 2 in the build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Twiddles
+     - Butterflies
+     - 16x16 multipliers
+     - Cells
+     - Area (um2)
+   * - Through ports
+     - 2304
+     - 18432
+     - 13425408
+     - 1837869
+   * - Constant, 256 distinct
+     - 2304 (766 without a multiplier)
+     - 11272
+     - 4919987
+     - 749600
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Startpoint
+     - Endpoint
+     - Slack (ps)
+   * - msl_eq_tap_bank
+     - gain[0] (input port clocked by clk)
+     - _329335_ (rising edge-triggered flip-flop clocked by clk)
+     - -393.1
+   * - msl_equalizer
+     - reg_stg_cfg[1] (input port clocked by clk)
+     - u_tap_bank (rising edge-triggered flip-flop clocked by clk)
+     - -645.7
+   * - msl_top
+     - u_ctrl (rising edge-triggered flip-flop clocked by clk)
+     - u_equalizer (rising edge-triggered flip-flop clocked by clk)
+     - -709.0
+
+Modules with a path from an input straight to an output:
+
+- msl_regs_apb: 175.1 ps
+- msl_regs: 749.2 ps
+- msl_seq: 1097.0 ps
+- msl_monitor: 177.1 ps
+- msl_cpr_ctrl: 249.9 ps
+
+Small build
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameter sets
+     - Instances
+     - Cells each
+     - Area each (um2)
+     - Cells, all instances
+     - Worst setup slack (ps)
+   * - msl_cdc
+     - 1
+     - 1
+     - 17911
+     - 4595.5
+     - 17911
+     - 114.2
+   * - msl_cdc_cmul
+     - 1
+     - 512
+     - 4310
+     - 584.0
+     - 2206720
+     - 298.1
+   * - msl_cdc_coef
+     - 1
+     - 256
+     - 347
+     - 56.5
+     - 88832
+     - 1730.4
+   * - msl_cdc_round
+     - 1
+     - 256
+     - 82
+     - 14.7
+     - 20992
+     - 1654.6
+   * - msl_cdc_ted
+     - 1
+     - 1
+     - 171394
+     - 23659.2
+     - 171394
+     - 141.8
+   * - msl_cordic
+     - 2
+     - 5
+     - 3286 to 4791
+     - 510.9 to 743.4
+     - 17935
+     - 907.4
+   * - msl_cpr
+     - 1
+     - 1
+     - 49709
+     - 6158.8
+     - 49709
+     - 454.6
+   * - msl_cpr_cov
+     - 1
+     - 128
+     - 3520
+     - 465.3
+     - 450560
+     - 438.1
+   * - msl_cpr_ctrl
+     - 1
+     - 1
+     - 71
+     - 12.4
+     - 71
+     - 1732.3
+   * - msl_cpr_est
+     - 1
+     - 2
+     - 11617
+     - 2238.2
+     - 23234
+     - 590.5
+   * - msl_cpr_slicer
+     - 1
+     - 32
+     - 2198
+     - 306.9
+     - 70336
+     - 475.1
+   * - msl_cpr_unwrap
+     - 1
+     - 2
+     - 2430
+     - 268.2
+     - 4860
+     - 1165.1
+   * - msl_cpr_window
+     - 1
+     - 2
+     - 4731
+     - 830.7
+     - 9462
+     - 652.6
+   * - msl_ctrl
+     - 1
+     - 1
+     - 0
+     - 0.0
+     - 0
+     - 358.8
+   * - msl_demap
+     - 1
+     - 1
+     - 18804
+     - 3382.9
+     - 18804
+     - 317.1
+   * - msl_demap_llr
+     - 1
+     - 128
+     - 34005
+     - 3894.5
+     - 4352640
+     - 436.1
+   * - msl_eq_grad
+     - 1
+     - 44
+     - 40062
+     - 5628.7
+     - 1762728
+     - 582.2
+   * - msl_eq_lane
+     - 1
+     - 64
+     - 143771
+     - 19860.8
+     - 9201344
+     - 304.6
+   * - msl_eq_radius_error
+     - 1
+     - 32
+     - 2608
+     - 376.5
+     - 83456
+     - 636.1
+   * - msl_eq_tap_bank
+     - 1
+     - 1
+     - 123072
+     - 15712.8
+     - 123072
+     - -270.5
+   * - msl_equalizer
+     - 1
+     - 1
+     - 16346
+     - 2422.7
+     - 16346
+     - -502.0
+   * - msl_farrow_tap
+     - 2
+     - 1024
+     - 2186 to 2555
+     - 293.0 to 339.9
+     - 2427392
+     - 537.6
+   * - msl_fft_bfly
+     - 256
+     - 4096
+     - 564 to 3647
+     - 109.4 to 522.8
+     - 8491962
+     - 470.7
+   * - msl_fft_core
+     - 2
+     - 4
+     - 2
+     - 0.1
+     - 8
+     - 506.4
+   * - msl_frame
+     - 1
+     - 1
+     - 12381
+     - 4067.0
+     - 12381
+     - 586.7
+   * - msl_frame_match
+     - 1
+     - 256
+     - 1408
+     - 200.4
+     - 360448
+     - 1261.4
+   * - msl_frame_rotate
+     - 1
+     - 128
+     - 156
+     - 21.8
+     - 19968
+     - 1576.0
+   * - msl_freq
+     - 1
+     - 1
+     - 16930
+     - 2642.6
+     - 16930
+     - 263.0
+   * - msl_freq_lane
+     - 1
+     - 64
+     - 1489
+     - 197.8
+     - 95296
+     - 506.6
+   * - msl_freq_pair
+     - 1
+     - 32
+     - 4373
+     - 575.0
+     - 139936
+     - 290.6
+   * - msl_freq_quartic
+     - 1
+     - 36
+     - 4440
+     - 581.7
+     - 159840
+     - 409.6
+   * - msl_ing_gs
+     - 1
+     - 2
+     - 48873
+     - 6594.0
+     - 97746
+     - 590.8
+   * - msl_ing_gs_sample
+     - 1
+     - 256
+     - 1598
+     - 220.3
+     - 409088
+     - 633.4
+   * - msl_ing_lane
+     - 1
+     - 4
+     - 37445
+     - 5740.1
+     - 149780
+     - 450.2
+   * - msl_ingest
+     - 1
+     - 1
+     - 348
+     - 59.7
+     - 348
+     - 575.2
+   * - msl_monitor
+     - 1
+     - 1
+     - 4448
+     - 721.7
+     - 4448
+     - 435.6
+   * - msl_regs
+     - 1
+     - 1
+     - 10928
+     - 1539.3
+     - 10928
+     - 1076.6
+   * - msl_regs_apb
+     - 1
+     - 1
+     - 375
+     - 54.5
+     - 375
+     - 1662.5
+   * - msl_rotate
+     - 2
+     - 288
+     - 3285 to 3517
+     - 427.4 to 455.4
+     - 953504
+     - 505.7
+   * - msl_seq
+     - 1
+     - 1
+     - 1558
+     - 210.4
+     - 1558
+     - 411.2
+   * - msl_tim_lane
+     - 1
+     - 4
+     - 46344
+     - 7083.4
+     - 185376
+     - 392.6
+   * - msl_tim_nco
+     - 1
+     - 1
+     - 1741
+     - 252.6
+     - 1741
+     - 389.9
+   * - msl_timing
+     - 1
+     - 1
+     - 700
+     - 135.4
+     - 700
+     - 336.2
+   * - msl_top
+     - 1
+     - 1
+     - 12
+     - 4.0
+     - 12
+     - -562.1
+
+Instance-weighted total: 32230171 standard cells, 4.460 mm2 of standard-cell area, 0.012 mm2 of macros (79 fakeregfile_32x46, 26 fakeregfile_64x64).
+
+One FFT core (LOG2N=8, SHIFT_MASK=255), 2 in the build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Twiddles
+     - Butterflies
+     - 16x16 multipliers
+     - Cells
+     - Area (um2)
+   * - Through ports
+     - 1024
+     - 8192
+     - 6039552
+     - 822848
+   * - Constant, 128 distinct
+     - 1024 (382 without a multiplier)
+     - 4708
+     - 2153116
+     - 326835
+
+One FFT core (LOG2N=8, SHIFT_MASK=0), 2 in the build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Twiddles
+     - Butterflies
+     - 16x16 multipliers
+     - Cells
+     - Area (um2)
+   * - Through ports
+     - 1024
+     - 8192
+     - 5966848
+     - 816831
+   * - Constant, 128 distinct
+     - 1024 (382 without a multiplier)
+     - 4708
+     - 2092865
+     - 320297
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Startpoint
+     - Endpoint
+     - Slack (ps)
+   * - msl_eq_tap_bank
+     - swap (input port clocked by clk)
+     - _241113_ (rising edge-triggered flip-flop clocked by clk)
+     - -270.5
+   * - msl_equalizer
+     - reg_stg_cfg[1] (input port clocked by clk)
+     - u_tap_bank (rising edge-triggered flip-flop clocked by clk)
+     - -502.0
+   * - msl_top
+     - u_ctrl (rising edge-triggered flip-flop clocked by clk)
+     - u_equalizer (rising edge-triggered flip-flop clocked by clk)
+     - -562.1
+
+Modules with a path from an input straight to an output:
+
+- msl_regs_apb: 175.1 ps
+- msl_regs: 864.9 ps
+- msl_seq: 1084.3 ps
+- msl_monitor: 174.1 ps
+- msl_cpr_ctrl: 210.7 ps
+
+Wall time of the run: 6414 s with 2 jobs, 10726 processor seconds in 300 tool runs, largest tool run 3.03 GB.
+
+The tables come from one run of ``make synth`` on the tree before the
+equalizer tap bank change below, the ring windows of the coarse frequency
+estimate and the gate-level flow.
+
+Failing paths
+~~~~~~~~~~~~~
+
+The run above found three modules per build that miss 2.083 ns at the slow
+corner, all on the tap rescale of the equalizer, which broadcast the format
+gain to every tap and multiplied in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Module
+     - Path
+     - Slack (ps)
+   * - Large
+     - ``msl_eq_tap_bank``
+     - input ``gain`` through a fanout tree of about 700 ps, the swap mux, a 16x16 multiply and the saturation to the tap accumulator
+     - -393.1
+   * - Small
+     - ``msl_eq_tap_bank``
+     - input ``swap``, the same path
+     - -270.5
+   * - Large
+     - ``msl_equalizer``
+     - input ``reg_stg_cfg`` through the gain lookup to the tap bank's ``gain``
+     - -645.7
+   * - Small
+     - ``msl_equalizer``
+     - the same
+     - -502.0
+   * - Large
+     - ``msl_top``
+     - ``u_ctrl`` staging register to the equalizer's gain lookup and tap bank
+     - -709.0
+   * - Small
+     - ``msl_top``
+     - the same
+     - -562.1
+
+The tap bank has since been changed (last row of the table below), so its
+``gain`` and limit inputs now end in registers in every word, with 1,868.9 ps
+of slack at those ports in the large build. The ``msl_equalizer`` and
+``msl_top`` paths end at those ports, but neither module nor the small tap
+bank has been timed again. The clock is not relaxed for any path. The
+following paths of earlier runs are fixed. The ``msl_eq_tap_bank`` figure
+(184,032 cells, against 168,057 before) comes from the flow's own synthesis
+and timing functions run on that module alone, not from a whole `make
+synth`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Module
+     - Earlier slack (ps)
+     - Change
+     - Slack now (ps)
+   * - Large
+     - ``msl_fft_bfly``, twiddle 0x3F6B, 0xF763, SHIFT 0
+     - -230.1
+     - Each 16x16 twiddle product is split into two 16x8 halves that are added in the second cycle.
+     - 620.6
+   * - Both
+     - ``msl_fft_bfly``, twiddle 0x3CC5, 0xEBED, SHIFT 1
+     - -144.3
+     - The same change.
+     - 567.9
+   * - Large
+     - ``msl_fft_bfly``, twiddle 0x367D, 0xDE6D, SHIFT 1
+     - -86.3
+     - The same change.
+     - 625.7
+   * - Large
+     - ``msl_fft_bfly``, twiddle 0x3F6B, 0xF763, SHIFT 1
+     - -8.6
+     - The same change.
+     - 670.2
+   * - Large
+     - ``msl_frame``
+     - -225.6
+     - The first lane with a sync-word hit is marked by a log-depth prefix OR instead of a 128-bit subtraction.
+     - 1033.5
+   * - Large
+     - ``msl_demap_llr``
+     - -1055.2
+     - Balanced compare-select trees for the group and set minimums.
+     - 356.0
+   * - Small
+     - ``msl_demap_llr``
+     - -968.0
+     - The same change.
+     - 436.1
+   * - Large
+     - ``msl_demap``
+     - -1137.0
+     - The member mask enters the same minimum trees.
+     - 280.0
+   * - Small
+     - ``msl_demap``
+     - -1809.9
+     - The same change.
+     - 317.1
+   * - Large
+     - ``msl_equalizer``
+     - -1050.9
+     - None in the RTL. Every module is now buffered before timing.
+     - 248.4
+   * - Small
+     - ``msl_equalizer``
+     - -1047.9
+     - The same.
+     - 234.7
+   * - Large
+     - ``msl_eq_tap_bank``
+     - -393.1
+     - Each word of the bank registers its own copy of the format gain and of its saturation limits, and the row swap follows the multiply, so the gain broadcast, the swap select and the overflow test leave the multiply cycle. A bound assertion checks that the gain and limits are stable in the cycle before every rescale.
+     - 11.7
+
+The worst constant butterfly has 449.0 ps of slack in the large build and
+470.7 ps in the small build. ``msl_cdc_ted`` now receives only the roll-off
+bins that it reads (98 bins per polarization large, 74 small) and is timed
+(163.9 ps large, 141.8 ps small).
+
+Modules without a result
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unique module of both builds was synthesized and timed.
+
+Run time
+~~~~~~~~
+
+One ``make synth`` of both builds from an empty build folder, with 2 tool runs
+at a time and 5 GB each, took 6,414 s (1 h 47 min) of wall time on a machine
+at a load of 16 to 22 on 8 cores. It used 10,726 processor seconds in 300
+Yosys, OpenROAD and OpenSTA runs, and the largest run (Yosys elaborating the
+large ``msl_top``) took 3.03 GB. A ``--reuse`` run of one build after a run of
+both synthesizes the butterfly batches again, because they are grouped
+differently. On the small build that took 1,112 s.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate`` runs the synthesized netlists in simulation, outside CI. It
+synthesizes each unit of ``GATE_UNITS`` flat at P = 32 with ``syn/gate.tcl``,
+which runs ``syn/synth.tcl`` with the port buses kept whole so that a netlist
+can replace its unit in ``msl_top``. The ASAP7 cell models are read in place
+from the platform's ``verilog/stdcell`` folder. Netlists and logs are written to
+``build/gate/``, and ``dv/gate/gate.py --reuse`` keeps those of an earlier run.
+
+Each netlist is first taken through reset in Icarus by
+``dv/gate/tb_gate_reset.v``, where the PDK flop models start at X. The
+testbench holds every reset input low and every isolation input high for six
+cycles with the other inputs idle, then releases them in the order that
+``msl_reset_sync`` gives. Every control output is checked for X or Z from the
+second cycle of reset until 64 cycles after release. Every output counts as
+control except the sample and symbol buses (``*_x``, ``*_y``, ``frq_ph``,
+``cdc_ted`` and TDATA), which the specification leaves undefined until data
+arrives. A copy of the control netlist with every reset input tied high
+failed the check with 1,676 unknown output samples.
+
+``top_e2e_p32`` is then built in Verilator with the ``GATE_TOP`` netlists in
+place of their RTL. Verilator 5.052 reads the PDK's sequential UDPs but
+evaluates them in the active region, so a flop fed by a cell flop took the
+new value at the same clock edge. The build therefore takes the PDK's
+combinational models and its ``dff.v``, plus ``dv/gate/asap7_flops.v`` for
+DFFASRHQNx1 and DFFHQx4. Checkers bound inside a replaced unit are left out,
+except ``msl_commit_travel_chk``, which sees only the ports of ``msl_ctrl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Flops
+     - Reset from X, Icarus
+     - ``top_e2e_p32``, Verilator
+   * - ``msl_ctrl``
+     - 16,251
+     - 3,148
+     - pass, 27 control outputs
+     - pass, 94,488 payload bits without error, every LLR, APB read and unit boundary equal to the model, latency 125 cycles
+   * - ``msl_frame``
+     - 118,498
+     - 17,223
+     - pass, 12 control outputs
+     - not run
+
+On an 8-core machine at a load of about 20, ``msl_frame`` took 854 s and 7.3 GB
+to synthesize and 915 s in Icarus, and the first ``tb_top`` build with the
+control netlist took 3,077 s at one compile job, with a 42 s test run. These
+runs were made with ``dv/gate/gate.py`` and the arguments of ``make gate`` plus
+``--reuse``; ``make gate`` itself has not been run end to end.
+
+Layout
+------
+
+``make pnr`` lays out the design on ASAP7 with the stock OpenROAD flow
+(OpenROAD-flow-scripts). It runs outside CI and needs ``FLOW_HOME`` set to the
+``flow`` directory of an OpenROAD-flow-scripts installation with the asap7
+platform. The flow runs in place and writes its work under ``build/pnr/``.
+
+Every layout uses one config (``syn/pnr/config.mk``) and one SDC
+(``syn/pnr/msl.sdc``). Each line of ``syn/pnr/blocks.list`` names one layout: a
+name, the module, the build and any flow variables. ``MSL_PARAMS`` sets module
+parameters (``MSL_PARAMS=W_IN=28,N_IT=10``), ``CORE_UTILIZATION`` or
+``PLACE_DENSITY`` changes the floorplan, ``MSL_BOOTH=0`` maps the multipliers as
+plain shifted adds, and ``MSL_HOLD_BUFFERS`` raises the number of hold buffers
+that timing repair may insert, in percent of the cell count (20 by default).
+A wrapper ``syn/pnr/<module>.v`` is read in place of the module where one
+exists. One layout runs at a time with ``PNR_CORES`` threads (2 by default) and
+at most ``PNR_TIME_LIMIT`` seconds (4 hours). To run some of them, name them:
+
+```
+make pnr PNR_BLOCKS="cdc_round cpr_ctrl_large"
+```
+
+To run two at a time, give each its own build folder so that their logs stay
+apart:
+
+```
+make pnr PNR_BLOCKS="cdc_round" PNR_CORES=1 BUILD_DIR=build/pnrA &
+make pnr PNR_BLOCKS="cdc_coef" PNR_CORES=1 BUILD_DIR=build/pnrB &
+```
+
+``syn/pnr/report.py`` then writes ``summary.md`` in the build folder, and the
+target fails if any layout misses. A layout passes when every net with two or
+more pins is routed, the detailed router leaves no DRC violation, and neither
+corner has negative setup or hold slack after routing.
+
+What is laid out
+~~~~~~~~~~~~~~~~
+
+The design is far past the 40,000 cells that one layout can take, so it is
+laid out module by module. Each leaf module is laid out whole with the
+helpers it contains. A module whose source does not depend on the build is
+laid out once, from the large build. A module that reads the build
+configuration is laid out in each build, and a module with parameters once
+per parameter set that the design uses. ``msl_fft_bfly`` is laid out with its
+twiddle on ports, where its twiddle products are general multipliers, and
+through the wrapper ``syn/pnr/msl_fft_bfly_tied.v`` with the four twiddles that
+missed the clock in ``make synth`` before the products were split. The wrapper
+ties the twiddle as the FFT stage does, so the products become shifted adds.
+The control unit (``msl_ctrl``) is laid out whole in each build, so that the
+wires between the register file, the sequencer and the monitor are covered.
+
+Modules past 40,000 cells are split at a module boundary or laid out at a
+reduced size that keeps their structure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells, large / small (``make synth``)
+     - Layout
+     - Why it stands for the module
+   * - ``msl_demap_llr``
+     - 73,868 / 34,005
+     - ``demap_llr_small``, the small build (32 points, 5 LLR slots, 8 bits)
+     - The lane has the same point metrics, group and set minimum trees and LLR scaling in both builds. The large build adds 32 points, one slot and one bit.
+   * - ``msl_cdc_ted``
+     - 226,314 / 171,394
+     - ``cdc_ted_term``, one bin-pair term
+     - The detector is 98 (large) or 74 (small) copies of this term and a registered adder tree. The tree is not laid out.
+   * - ``msl_eq_lane``
+     - 194,484 / 143,771
+     - ``eq_tree_lane_large``, ``eq_tree_lane_small``, its adder trees (30 and 22 terms)
+     - The 60 (large) or 44 (small) complex tap products are written in the lane itself, so they cannot be split out. They are not laid out.
+   * - ``msl_eq_grad``
+     - 40,062 / 40,062
+     - ``eq_tree_grad``, its adder tree (16 terms)
+     - The 16 complex products are written in the module and are not laid out.
+   * - ``msl_eq_tap_bank``
+     - 168,057 / 123,072
+     - none
+     - The bank is 60 (large) or 44 (small) equal words. The tap count is set by the build configuration, not by a parameter, so no smaller bank can be built.
+
+The equalizer modules need a smaller tap count to be laid out whole. With a
+layout configuration of ``EQ_TAPS = 3`` (the include ``msl_cfg.vh`` of a build,
+which elaborates cleanly with slang), the tap bank would have 12 words and
+the lane 12 complex products, about a fifth of the large build, and every
+word, product and tree would keep its form. This configuration is not in the
+repository.
+
+The units that hold repeated lanes (``msl_ingest``, ``msl_ing_lane``,
+``msl_ing_gs``, ``msl_timing``, ``msl_tim_lane``, ``msl_cdc``, ``msl_equalizer``,
+``msl_freq``, ``msl_cpr``, ``msl_cpr_est``, ``msl_frame``, ``msl_demap``, ``msl_top``)
+are past 40,000 cells with their lanes. They are to be laid out at P = 32
+(``rtl/msl_p32.f``), which keeps one sub-block per cycle, 15 taps, 9 bits and
+every format with a quarter of the lanes, with each lane placed as a hard
+block from its own layout (the flow's ``BLOCKS`` variable and its
+``generate_abstract`` step). The config does not set this up yet, so none of
+these units is laid out, and the wires between a unit and its lanes are not
+covered. The FFT cores and stages hold only wires between their butterflies.
+
+Constraints and corners
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``clk``
+     - 2.083 ns (480 MHz)
+   * - Input delay, max and min
+     - 80 ps and 20 ps
+   * - Output delay, max and min
+     - 60 ps and -20 ps
+   * - Input driver
+     - BUFx4_ASAP7_75t_R
+   * - Output load
+     - 4 fF
+   * - Slow corner (WC)
+     - SS, 0.63 V, 100 C
+   * - Fast corner (BC)
+     - FF, 0.77 V, 25 C
+
+The delays stand for registered neighbours on every side. Every port except
+``clk`` has both delays, the reset included, so recovery and removal are timed,
+and the SDC has no false path. The flow synthesizes and places at the slow
+corner and repairs setup and hold at both. ``syn/pnr/signoff.tcl`` takes the
+slacks from the routed database with the extracted parasitics, once per
+corner. The die is set by ``CORE_UTILIZATION`` (50% by default). ``msl_cpr_ctrl``
+has 810 port bits and about 130 cells, so its die is sized for its pins
+(``CORE_UTILIZATION=4``). The APB inputs of ``msl_regs_apb`` and the reset go
+straight to flops, and their hold repair needs more buffers than the flow
+allows by default, so that layout allows up to twice its cell count
+(``MSL_HOLD_BUFFERS=200``).
+
+Results
+~~~~~~~
+
+Measured with ``make pnr PNR_BLOCKS="..."`` and tabulated by
+``syn/pnr/report.py``. Slacks are in ps after routing. Cells are counted after
+the flow's own synthesis, which gives more than ``make synth`` (5,322 against
+3,286 for the CORDIC). Minutes are the flow's step times on a machine at a
+load of about 20 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Module
+     - Build
+     - Cells
+     - Area (um2)
+     - Setup, slow
+     - Hold, slow
+     - Setup, fast
+     - Hold, fast
+     - Routed nets
+     - DRC
+     - Minutes
+   * - cdc_round
+     - ``msl_cdc_round``
+     - large
+     - 101
+     - 20.6
+     - 1789.9
+     - 9.4
+     - 1904.9
+     - 14.6
+     - 172
+     - 0
+     - 11
+   * - frame_rotate
+     - ``msl_frame_rotate``
+     - large
+     - 201
+     - 27.5
+     - 1614.8
+     - 18.8
+     - 1832.0
+     - 19.5
+     - 247
+     - 0
+     - 15
+   * - cdc_coef
+     - ``msl_cdc_coef``
+     - large
+     - 412
+     - 73.5
+     - 1766.9
+     - 2.8
+     - 1900.2
+     - 7.6
+     - 591
+     - 0
+     - 21
+   * - frame_match
+     - ``msl_frame_match``
+     - large
+     - 1,728
+     - 260.2
+     - 1320.2
+     - 51.6
+     - 1724.3
+     - 32.9
+     - 2,234
+     - 0
+     - 33
+   * - cordic_cpr
+     - ``msl_cordic`` (W_IN 28, N_IT 10)
+     - large
+     - 5,322
+     - 698.7
+     - 1082.6
+     - 19.3
+     - 1626.1
+     - 16.4
+     - 5,127
+     - 0
+     - 75
+   * - eq_radius_error
+     - ``msl_eq_radius_error``
+     - large
+     - 4,024
+     - 502.8
+     - 763.5
+     - 8.6
+     - 1476.1
+     - 6.7
+     - 3,889
+     - 0
+     - 33
+   * - cpr_ctrl_large
+     - ``msl_cpr_ctrl``
+     - large
+     - 136
+     - 21.6
+     - 1674.2
+     - 7.0
+     - 1840.1
+     - 8.4
+     - 173
+     - 0
+     - 8
+   * - cpr_ctrl_small
+     - ``msl_cpr_ctrl``
+     - small
+     - 133
+     - 22.3
+     - 1673.2
+     - 4.4
+     - 1834.2
+     - 7.2
+     - 176
+     - 0
+     - 7
+   * - tim_nco_large
+     - ``msl_tim_nco``
+     - large
+     - 2,449
+     - 354.7
+     - 1198.0
+     - 6.2
+     - 1657.0
+     - 10.9
+     - 2,885
+     - 0
+     - 16
+
+Every routed net of these nine layouts has its wire and none misses at either
+corner. The hold margins are small, 2.8 to 51.6 ps. The pins of each module
+are placed by the flow, not by its parent, so the wires between modules are
+not covered.
