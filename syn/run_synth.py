@@ -475,7 +475,8 @@ def cell_areas(lib_dir):
 class Flow:
     """Synthesis and timing of the unique modules of one or more builds."""
 
-    def __init__(self, out_root, jobs, time_limit, reuse=False, sta_limit=900):
+    def __init__(self, out_root, jobs, time_limit, reuse=False, sta_limit=900, top="msl_top"):
+        self.top = top
         self.reuse = reuse
         self.sta_limit = sta_limit
         self.out_root = out_root
@@ -518,7 +519,7 @@ class Flow:
         """Walk the hierarchy from the top, one elaboration per module and parameter set."""
         work = self.work(build)
         edges = {}
-        level = [("msl_top", (), ())]
+        level = [(self.top, (), ())]
         done = set()
         with concurrent.futures.ThreadPoolExecutor(self.jobs) as pool:
             while level:
@@ -563,7 +564,7 @@ class Flow:
 
     def instance_counts(self, build):
         edges = self.edges[build]
-        counts = {("msl_top", (), ()): 1}
+        counts = {(self.top, (), ()): 1}
         order = []
 
         def visit(key, seen):
@@ -574,7 +575,7 @@ class Flow:
                 visit(child, seen)
             order.append(key)
 
-        visit(("msl_top", (), ()), set())
+        visit((self.top, (), ()), set())
         for key in reversed(order):
             for child, number in edges.get(key, {}).items():
                 counts[child] = counts.get(child, 0) + counts.get(key, 0) * number
@@ -1086,6 +1087,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("builds", nargs="+")
     parser.add_argument("--out", default="build/synth")
+    parser.add_argument("--top", default="msl_top",
+                        help="module to start from, to synthesize and time one unit alone")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--time-limit", type=int, default=1500,
                         help="seconds for each synthesis run")
@@ -1106,7 +1109,7 @@ def main():
         for row in json.load(open(old)):
             previous[row["name"]] = row.get("synth_seconds", 0) + row.get("sta_seconds", 0)
     flow = Flow(out_root, args.jobs, args.time_limit, args.reuse or args.report_only,
-                args.sta_limit)
+                args.sta_limit, args.top)
     if args.report_only:
         flow.load(old)
         for record in flow.records.values():
