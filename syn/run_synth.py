@@ -25,6 +25,9 @@ BATCH_SIZE = 32
 MEMORY_LIMIT = 5 << 30
 EXECUTED = []
 
+# Wall-clock limit for a tool that hangs without using processor time
+HANG_SECONDS = 24 * 3600
+
 # Modules synthesized on their own, every other module is flattened into its parent
 BOXES = [
     "msl_ingest",
@@ -196,27 +199,37 @@ def module_name(key, names):
     return names[key]
 
 
-def limit_child():
-    os.setsid()
-    os.nice(10)
-    resource.setrlimit(resource.RLIMIT_AS, (MEMORY_LIMIT, MEMORY_LIMIT))
+def limit_child(seconds):
+    def limit():
+        os.setsid()
+        os.nice(10)
+        resource.setrlimit(resource.RLIMIT_AS, (MEMORY_LIMIT, MEMORY_LIMIT))
+        resource.setrlimit(resource.RLIMIT_CPU, (seconds, seconds + 10))
+    return limit
 
 
-def run(command, env_extra, log_path, timeout):
-    """Run a tool niced and memory-limited, and give up on it after timeout seconds."""
+def run(command, env_extra, log_path, limit):
+    """Run a tool niced and limited in memory and processor seconds."""
     env = dict(os.environ, TMPDIR="/tmp", **env_extra)
     command = ["/usr/bin/time", "-f", "%e %M %U %S", "-o", log_path + ".time"] + command
     with open(log_path, "w") as handle:
         process = subprocess.Popen(command, cwd=REPO, env=env, stdout=handle,
-                                   stderr=subprocess.STDOUT, preexec_fn=limit_child)
+                                   stderr=subprocess.STDOUT, preexec_fn=limit_child(limit))
         try:
-            return process.wait(timeout=timeout)
+            rc = process.wait(timeout=HANG_SECONDS)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "timeout"
+            return "hang"
         finally:
             EXECUTED.append(log_path)
+
+    # Stop on processor time, not wall time, because a loaded machine stretches the wall time
+    # of a run many times over. Yosys fails with an error of its own when abc hits the limit.
+    usage = read_time(log_path)
+    if rc != 0 and usage is not None and usage[2] >= 0.95 * limit:
+        return "timeout"
+    return rc
 
 
 def read_time(path):
@@ -230,7 +243,9 @@ def read_time(path):
 
 def tool_problem(rc, log_path, timeout, tool):
     if rc == "timeout":
-        return f"{tool} did not finish within {timeout} s"
+        return f"{tool} did not finish within {timeout} processor seconds"
+    if rc == "hang":
+        return f"{tool} was stopped after {HANG_SECONDS} s of wall time"
     text = open(log_path).read() if os.path.exists(log_path) else ""
     if rc != 0:
         # An allocation that fails under the address-space limit ends Yosys with
@@ -1091,9 +1106,9 @@ def main():
                         help="module to start from, to synthesize and time one unit alone")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--time-limit", type=int, default=1500,
-                        help="seconds for each synthesis run")
+                        help="processor seconds for each synthesis run")
     parser.add_argument("--sta-limit", type=int, default=900,
-                        help="seconds for each timing run")
+                        help="processor seconds for each timing run")
     parser.add_argument("--reuse", action="store_true",
                         help="keep the netlists of an earlier run that are newer than the sources")
     parser.add_argument("--report-only", action="store_true",
