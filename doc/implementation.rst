@@ -21,9 +21,12 @@ samples, CORDICs, rotators) are black boxes in their parent, so the cell
 count of a module is its own logic only. Small helpers (adder trees, sine
 tables, RAM wrappers, counters, gated registers) are flattened into their
 parent, and so are the FFT stages, which only wire their butterflies. A build total is the sum over its unique modules of the cell count
-times the number of instances in the build. Each Yosys or OpenROAD run is
-limited to 1,500 s and 5 GB, and a module whose run does not finish is listed
-as such and left out of the totals.
+times the number of instances in the build. Each tool process is limited
+to 5 GB and to 1,500 processor seconds for synthesis or 900 for timing
+(``--time-limit`` and ``--sta-limit``). The limits count processor time
+rather than wall time, because a loaded machine can stretch the wall time of
+a run many times over. A module whose run does not finish is listed as such
+and left out of the totals.
 
 Each module is timed on its own in OpenROAD (OpenSTA inside it) with
 registers assumed at its ports (80 ps clock-to-output on the inputs, 60 ps
@@ -54,6 +57,10 @@ timing of every module whose own file, include files, flattened helpers and
 ``syn/synth.tcl`` are older than its netlist and whose lane models are
 unchanged, and a butterfly batch only if its generated wrapper is unchanged.
 ``--report-only`` rewrites the tables from ``modules.json``.
+To synthesize and time one unit and its lanes alone, name it with ``--top``,
+for example ``python3 syn/run_synth.py --top msl_freq --out
+build/synth_freq small large``. The unit's ports then take the same input
+and output delays as those of every other module.
 
 FFT twiddles
 ~~~~~~~~~~~~
@@ -1020,6 +1027,15 @@ The worst constant butterfly has 449.0 ps of slack in the large build and
 bins that it reads (98 bins per polarization large, 74 small) and is timed
 (163.9 ps large, 141.8 ps small).
 
+The frequency unit with its ring windows was timed alone on the current
+tree (``--top msl_freq``). In the small build ``msl_freq_quartic`` with ring
+windows (``RINGS`` 1, 5,605 cells) misses by 68.6 ps on five paths from
+``shift_s3`` through the rounding constant ``1 <<< (shift_s3 - 1)``, the
+34-bit rounding add, the shift and the clamp to ``quad_re``. The paths from
+the square registers through the same add have 86.0 ps. The other frequency
+modules meet the clock (``msl_freq_pair`` 290.6 ps, the quartic without
+rings 296.2 ps, ``msl_cordic`` 944.5 ps).
+
 Modules without a result
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1035,6 +1051,15 @@ Yosys, OpenROAD and OpenSTA runs, and the largest run (Yosys elaborating the
 large ``msl_top``) took 3.03 GB. A ``--reuse`` run of one build after a run of
 both synthesizes the butterfly batches again, because they are grouped
 differently. On the small build that took 1,112 s.
+
+That run is on the tree before the tap-bank change. A ``make synth`` of the
+current tree was started but had finished only its elaboration and ten
+butterfly batches (no failing path, worst 449.0 ps) when it was stopped for
+time, on a machine whose cores went to the regression. At a load of 17 to 28
+the elaboration of the large ``msl_top`` took 1,496 s of wall time for 29
+processor seconds (3.06 GB). An earlier attempt lost one butterfly synthesis
+and one timing run to the wall-clock limits of that time, which is why the
+limits now count processor seconds.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

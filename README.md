@@ -324,20 +324,31 @@ module, the failing paths and the layout plan are in `doc/implementation.rst`.
   has not completed.
 - The tests above are in `dv/known_failures.list`. They run in `make test` or
   `make regress` and do not fail either.
-- `make synth` last reported failing paths in `msl_eq_tap_bank`,
-  `msl_equalizer` and `msl_top` of both builds (worst -709.0 ps, large
-  `msl_top`), all on the tap rescale. The large tap bank now meets 480 MHz
-  with +11.7 ps, timed alone, but `msl_equalizer`, `msl_top` and the small
-  tap bank have not been timed since, and neither has the frequency unit
-  with its ring windows. Slacks are before placement and without wire
-  parasitics, so the thin margin of the tap bank may not hold in layout.
+- The last complete `make synth`, on the tree before the tap-bank change,
+  failed `msl_eq_tap_bank`, `msl_equalizer` and `msl_top` (worst -709.0 ps,
+  large `msl_top`), all on the tap rescale. The large tap bank now has
+  +11.7 ps, timed alone. A `make synth` of the current tree was started but
+  had finished only its elaboration and ten butterfly batches (no failing
+  path, worst 449.0 ps) on a machine whose cores went to the regression, so
+  `msl_equalizer`, `msl_top` and the small tap bank have not been timed
+  since. The frequency unit, timed alone (`python3 syn/run_synth.py --top
+  msl_freq`), misses in the small build: `msl_freq_quartic` with ring windows
+  has -68.6 ps from `shift_s3` through the rounding constant, the 34-bit
+  rounding add, the shift and the clamp to `quad_re`. The paths from the
+  square registers through the same add have 86.0 ps. Computing the rounding
+  constants from the ring shift one stage earlier would close it without a
+  change of latency, and this has not been done. Slacks are before placement
+  and without wire parasitics.
 - The figure of a constant-twiddle butterfly depends on which 32
   butterflies are synthesized with it, by up to about 130 ps.
 - The synthesis flow still times a lane in its parent through a
-  hand-written model. With `splitnets -ports` removed, OpenSTA's extracted
-  models (`write_timing_model`) link by bus and were checked on two
-  subtrees (the small `msl_frame` and one small FFT core), but that flow has
-  had no end-to-end run and is not in the repository.
+  hand-written model. OpenSTA's extracted models (`write_timing_model`) were
+  checked on four subtrees (the small `msl_frame`, one small FFT core and the
+  small `msl_ctrl` and `msl_freq`), where the lanes match the committed
+  flow's figures, but that flow has had no end-to-end run and is not in the
+  repository. On `msl_ctrl` it finds 322.9 ps against 358.8 ps, because it
+  times the path from the APB port through `msl_regs` and `msl_seq` back
+  into `msl_regs`, which the hand-written model cannot.
 - `make coverage` has not been run over the whole CI tier. Over the six unit
   runs that finished on a loaded machine (`fft_large`, `cdc_large`,
   `cdc_ted_large`, `ctrl_regs`, `reset_sync`, `ctrl_random_p32`) it gives
