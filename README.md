@@ -259,17 +259,27 @@ module, the failing paths and the layout plan are in `doc/implementation.rst`.
   regress`) now corrects and counts every slip, but 14 symbols of the first
   32QAM superframe after the commit carry one or two bit errors on the
   noise-free channel. `top_slip_switch_large` has not been rerun.
-- The dispersion bank change costs more than it did on earlier trees, and
-  `top_reconfig_large` (1.509) and `top_reconfig_minus_small` (1.504) miss
-  the target of 1.5, with `top_reconfig_plus_large` (1.479) and
-  `top_reconfig_minus_large` (1.449) close to it (`make regress`). In each
-  case one sample of residual dispersion moves from the equalizer into the
-  bank. The earlier figures were 1.146 to 1.271, and every bank ratio rose
-  (P = 32 1.202 to 1.355, small 1.236 to 1.397, large 1.146 to 1.509), while
-  the format and window ratios did not move. The excess of
-  `top_reconfig_large` (338 errors in 62,992 bits against 224 expected) is
-  7.6 standard deviations, so it is a real transient and not the spread of
-  one run. The change that made it worse has not been found.
+- A dispersion bank change that moves one sample of residual dispersion from
+  the equalizer into the bank misses the target of 1.5 in
+  `top_reconfig_large` (1.509) and `top_reconfig_minus_small` (1.504), with
+  `top_reconfig_plus_large` (1.479) and `top_reconfig_minus_large` (1.449)
+  close to it (`make regress`). The equalizer keeps correcting the moved
+  sample until the decision-directed update has unlearned it, and that
+  update loop is 53 blocks in the large build, 83% of the judged 8,192
+  symbols, against 22% at P = 32. The ratios were 1.15 to 1.27 on earlier
+  trees. They rose when the Gram-Schmidt rounding fix removed the 16QAM
+  floor, which lowered the steady-state BER at 16 dB from 1.4e-2 to 4e-3
+  while the extra errors after the swap did not grow: with the noise raised
+  until the steady BER matches the old floor, the chained model gives 1.130
+  at P = 32 against 1.139 before. A swap without a move gives 0.965, so the
+  swap itself is hitless, and neither the tap phase pin nor the frequency
+  loop takes part. In the chained model a move of half a sample gives 1.046
+  at P = 32 and 1.112 at P = 128, so the specification should limit a bank
+  change to half a sample and split a larger move. That change and its
+  top-level tests are not made yet. A larger decision-directed step helps at
+  P = 32 (1.140 at step 7 against 1.237 at 8) but not in the large build
+  (1.510), so the sentence of `doc/interface.rst` that a larger step makes
+  the superframe worse is wrong at P = 32.
 - A bank change that moves more than one sample of residual dispersion from
   the equalizer into the bank misses the reconfiguration target (BER ratio
   2.410 for two samples, `top_reconfig_residual2_p32`, and 10.773 for four,
