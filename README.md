@@ -130,7 +130,7 @@ the whole localparam set of its build, so unused parameters are waived.
 | Receiver penalty against AWGN theory at BER 1e-3, whole chained model, AWGN and 200 kHz phase noise, A = 96 (budget 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM) | QPSK 0.20 dB large, 0.23 dB small; 16QAM 0.56 dB large, 0.74 dB small; each with the BER below 1e-5 at 13.5 dB (QPSK) and 21 dB (16QAM); 64QAM 1.43 dB at 1e-2 and a floor near 2e-3; 32QAM, with the ring-selected coarse estimate, 3.10 dB at 1e-2 and 4.02 dB at 1e-3 large, 3.99 dB at 1e-2 small with 1e-3 not reached, each with a floor (see the known issues) | `make penalty PENALTY_ARGS="--channels phase"`, 32QAM with `--formats 32QAM` |
 | Top-level cold start on the impaired channel (dispersion at the full span, polarization rotation, skew, +20 ppm, 200 kHz, QPSK at Es/N0 near BER 1e-3) | small build 695,936, 712,320 and 704,128 symbols at -2.5, 0 and +2.5 GHz, large build 1,539,968 symbols at +2.5 GHz (limit 2,000,000); relock after a forced loss of frame 41,664, 33,472 and 33,472 symbols small, 50,560 large; BER after lock 1.61e-3, 1.83e-3 and 1.60e-3 small, 1.51e-3 large (theory 1.00e-3), and 1.41e-3 to 1.72e-3 after the relock; every LLR and unit boundary equal to the chained model | `top_acquire_minus_small`, `top_acquire_zero_small`, `top_acquire_large` (`make regress`), `top_acquire_small` (`make test`) |
 | Top-level timing loop at +20 and -20 ppm with a static timing phase of 0.4 sample, small build, +1 GHz | clock offset left after the integral path 0.112 and 0.015 ppm, NCO delay within -2 to 50 and -1 to 61 for the whole run, no range error | `top_acquire_clock_plus_small`, `top_acquire_clock_minus_small`, `make regress` |
-| Reconfiguration at a named superframe, BER of the superframe after the boundary over the steady state (limit 1.5) | format 1.062, window 0.907, bank 1.202 at P = 32; format 1.135, window 0.979, bank 1.236 small; format 1.213, window 0.957, bank 1.146 large; at +2.5 and -2.5 GHz, with the bank written with the delay-keeping phase, format 1.127 and 1.124 and bank 1.232 and 1.271 small, format 1.177 and 1.278 and bank 1.156 and 1.171 large; each over 62,992 bits after the boundary against 503,936 in the steady state, QPSK to 16QAM at Es/N0 16 dB, with cancel, apply-now and a saturation burst across a bank swap in the same runs | `top_reconfig_*`, `make regress` |
+| Reconfiguration at a named superframe, BER of the superframe after the boundary over the steady state (limit 1.5) | format 1.017, window 0.956, bank 1.355 at P = 32; format 1.023, window 0.927, bank 1.397 small; format 1.043, window 0.990, bank 1.509 large (a miss, see the known issues); at +2.5 and -2.5 GHz, with the bank written with the delay-keeping phase, format 1.030 and 1.020 and bank 1.412 and 1.504 small, format 0.972 and 1.080 and bank 1.479 and 1.449 large; each over 62,992 bits after the boundary against 503,936 in the steady state, QPSK to 16QAM at Es/N0 16 dB, one sample of residual dispersion moved into the bank, with cancel, apply-now and a saturation burst across a bank swap in the same runs | `top_reconfig_*`, `make regress` |
 | Cycle slips at the top level | 13 corrections for 16 injected quadrant steps, as the three-pilot vote predicts, counted alike by `MON_SLIP` and the frame unit, two slips in one block included; 0 bit errors outside the symbols before each correcting pilot in 79,236 (P = 32) and 112,592 (large) judged symbols | `top_slips_p32`, `top_slips_small`, `top_slips_large`, `make regress` |
 | Relocks at the top level, P = 32, -1 GHz | after loss of signal 247,744 symbols, after loss of frame 57,280, after a timing range error 294,848; one-symbol timing slips corrected in both directions after 24,352 and 24,384 symbols; X and Y exchanged by the channel: one row swap, cold start 275,360 symbols (696,128 small) | `top_loops_signal_p32`, `top_loops_frame_p32`, `top_loops_range_p32`, `top_loops_slip_p32`, `top_loops_exchanged_p32`, `top_loops_exchanged_small`, `make regress` |
 | Equalizer update loop at the top level, from the output block whose error updates the taps to the first output on the new taps | 53 cycles large (earlier run), 54 small, 56 at P = 32 (limit 64), each equal to the specified figure, 17 of them from error to output | `top_loops_converge_large`, `top_loops_converge_small`, `top_loops_converge_p32`, `make regress` |
