@@ -273,10 +273,10 @@ of the present tree. It was started with ``JOBS=8`` on an 8-core machine that
 other work loaded to an average of 18 to 31. When its first 222 tests had
 finished, the large-build top-level tests still queued were run by two more
 runners (``make sim TEST="..."``) on clones of the same tree, and the first
-runner's copies of them were stopped, so that every test ran once to its end
-to its end. The large top-level testbench took 1,576 s of wall time and 1,919
+runner's copies of them were stopped, so that every test ran once to its end.
+The large top-level testbench took 1,576 s of wall time and 1,919
 processor seconds to build, the small one 2,919 s and 1,254, and the P = 32
-one 2,561 s and 1,148. 236 of the 239 tests finished before this record was taken (3 large-build switch tests were still running and are not in the table): 215 passed and 21 failed, every
+one 2,561 s and 1,148. All 239 tests ran: 218 passed and 21 failed, every
 failure in ``dv/known_failures.list``. ``top_reconfig_large`` and
 ``top_loops_cd_edge_large`` failed in this run for the first time and were
 added to that list with their reasons in the README known issues, and
@@ -1351,6 +1351,21 @@ added to that list with their reasons in the README known issues, and
      - PASS
      - 1,010
      - 464
+   * - ``top_switch_qam16_qam32_large``
+     - large
+     - PASS
+     - 420
+     - 418
+   * - ``top_switch_qam16_qam64_large``
+     - large
+     - PASS
+     - 423
+     - 422
+   * - ``top_switch_qam32_qpsk_large``
+     - large
+     - PASS
+     - 431
+     - 429
    * - ``top_switch_qam32_qam16_large``
      - large
      - PASS
