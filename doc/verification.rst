@@ -276,7 +276,8 @@ runners (``make sim TEST="..."``) on clones of the same tree, and the first
 runner's copies of them were stopped, so that every test ran once to its end.
 The large top-level testbench took 1,576 s of wall time and 1,919
 processor seconds to build, the small one 2,919 s and 1,254, and the P = 32
-one 2,561 s and 1,148. All 239 tests ran: 218 passed and 21 failed, every
+one 2,561 s and 1,148. The builds of the run took 8,660 processor seconds
+and its tests 31,410. All 239 tests ran: 218 passed and 21 failed, every
 failure in ``dv/known_failures.list``. ``top_reconfig_large`` and
 ``top_loops_cd_edge_large`` failed in this run for the first time and were
 added to that list with their reasons in the README known issues, and

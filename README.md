@@ -125,8 +125,8 @@ the whole localparam set of its build, so unused parameters are waived.
 | Cold start of the chained model over 8 channel draws at -2.5, 0 and +2.5 GHz, 20 ppm, every impairment | large 1,466,240 to 1,507,200 symbols, small 671,360 to 712,320 (limit 2,000,000); worst BER after lock 1.85e-3 large, 1.88e-3 small | `make acquisition` |
 | Relock of the chained model at -2.5 GHz | after loss of signal 873,344 symbols large, 439,680 small; after a timing range error 921,472 large, 492,416 small; after loss of frame 50,560 to 66,944 large, 33,472 to 41,664 small | `make acquisition` |
 | Cold start of the chained model, +2.5 GHz, and with X and Y exchanged by the channel | 1,466,240 symbols large, 687,744 and 671,360 small; BER after lock 1.47e-3 and 1.51e-3 large, 1.56e-3 and 1.54e-3 small | `acquire_large` (`make test`), `acquire_small`, `acquire_exchanged_*` (`make regress`) |
-| Format switch of every ordered pair of formats at P = 32, BER of the superframe after the boundary over the new format's steady state (limit 1.5), Es/N0 where theory gives the new format a BER near 2e-3 | 0.918 to 1.239 in all 12 pairs, and 1.010 with a quadrant slip in the switch superframe; no loss of lock, every beat's format field and unused slot as sent, every LLR equal to the model. The steady state of 32QAM (4.8e-2 to 5.4e-2 at 19 dB, theory 3.3e-3) and 64QAM (1.3e-2 at 22 dB, theory 1.75e-3) is far above theory, so those ratios compare against a floor | `top_switch_*_p32`, `top_switch_slip_p32` (`make regress`) |
-| Common tap phase after lock at the top level, P = 32, QPSK at 12 dB, +1 GHz, eight snapshots 131,072 symbols apart | each row turned at most 0.0153 rad per interval (limit 0.1), 0.034 and -0.043 rad in all, with no steady direction; frequency word within 0.35 MHz of the channel | `top_taps_p32` (`make regress`) |
+| Format switch of every ordered pair of formats, BER of the superframe after the boundary over the new format's steady state (limit 1.5), Es/N0 where theory gives the new format a BER near 2e-3 | P = 32: 0.918 to 1.239 in all 12 pairs, small: 0.892 to 1.134 in all 6, large: 0.695 to 1.222 in all 12, and 1.010, 0.911 and 1.090 with a quadrant slip in the switch superframe; no loss of lock, every beat's format field and unused slot as sent, every LLR equal to the model. The steady state of 32QAM (4.8e-2 to 5.4e-2 at 19 dB at P = 32, theory 3.3e-3) and 64QAM (1.3e-2 at 22 dB, theory 1.75e-3) is far above theory, so those ratios compare against a floor | `top_switch_*`, `top_switch_slip_*` (`make regress`) |
+| Common tap phase after lock at the top level, QPSK at 12 dB, +1 GHz, eight snapshots 131,072 symbols apart | each row turned at most 0.0153 rad per interval at P = 32, 0.0201 in the small build and 0.0117 in the large build (limit 0.1), with no steady direction | `top_taps_p32`, `top_taps_small`, `top_taps_large` (`make regress`) |
 | Receiver penalty against AWGN theory at BER 1e-3, whole chained model, AWGN and 200 kHz phase noise, A = 96 (budget 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM) | QPSK 0.20 dB large, 0.23 dB small; 16QAM 0.56 dB large, 0.74 dB small; each with the BER below 1e-5 at 13.5 dB (QPSK) and 21 dB (16QAM); 64QAM 1.43 dB at 1e-2 and a floor near 2e-3; 32QAM, with the ring-selected coarse estimate, 3.10 dB at 1e-2 and 4.02 dB at 1e-3 large, 3.99 dB at 1e-2 small with 1e-3 not reached, each with a floor (see the known issues) | `make penalty PENALTY_ARGS="--channels phase"`, 32QAM with `--formats 32QAM` |
 | Top-level cold start on the impaired channel (dispersion at the full span, polarization rotation, skew, +20 ppm, 200 kHz, QPSK at Es/N0 near BER 1e-3) | small build 695,936, 712,320 and 704,128 symbols at -2.5, 0 and +2.5 GHz, large build 1,539,968 symbols at +2.5 GHz (limit 2,000,000); relock after a forced loss of frame 41,664, 33,472 and 33,472 symbols small, 50,560 large; BER after lock 1.61e-3, 1.83e-3 and 1.60e-3 small, 1.51e-3 large (theory 1.00e-3), and 1.41e-3 to 1.72e-3 after the relock; every LLR and unit boundary equal to the chained model | `top_acquire_minus_small`, `top_acquire_zero_small`, `top_acquire_large` (`make regress`), `top_acquire_small` (`make test`) |
 | Top-level timing loop at +20 and -20 ppm with a static timing phase of 0.4 sample, small build, +1 GHz | clock offset left after the integral path 0.112 and 0.015 ppm, NCO delay within -2 to 50 and -1 to 61 for the whole run, no range error | `top_acquire_clock_plus_small`, `top_acquire_clock_minus_small`, `make regress` |
