@@ -144,14 +144,16 @@ the whole localparam set of its build, so unused parameters are waived.
 | FFT against NumPy at N = 128 | worst error 1.34 LSB, rms 0.39 (bound 8.45 and 1.0) | `fft_p32`, `make regress` |
 
 The tests named in the last column run in `make regress`, and those of the
-CI tier (`dv/tests.list`) also in `make test`. The top-level rows that are
-not stated above as measured after this landing's changes to the ingest,
-frequency unit, equalizer and carrier recovery keep the figures of the
-earlier run. Every such test compares each LLR with the chained model, so
-they check agreement, and their BER figures are expected to move. The
-method of `make accuracy` and every case of `make acquisition` are in
-`doc/verification.rst`. The per-format penalties and their 95% intervals are
-printed by `make accuracy` and are not copied into the documents.
+CI tier (`dv/tests.list`) also in `make test`. Every one of them ran in the
+complete `make regress` of the present RTL, with its result in
+`doc/verification.rst`, and each passed or is a listed known failure. The
+reconfiguration, format-switch, tap-phase and format rows give that run's
+figures. The other rows keep the figures of earlier runs of the same tests,
+which compare every LLR with the chained model, so they check agreement, and
+their BER and lock figures can differ from that run by the spread of one
+run. The method of `make accuracy` and every case of `make acquisition` are
+in `doc/verification.rst`. The per-format penalties and their 95% intervals
+are printed by `make accuracy` and are not copied into the documents.
 
 ## Synthesis, layout and gate level
 
