@@ -92,29 +92,26 @@ shared lock saves two cold starts. The three tests also run one by one
 ``demap_large`` runs 1,000 random blocks after its directed sections, while
 ``demap_long_large`` in the long list runs 3,000.
 
-The last clean ``.ci/run``, on the final tree on an 8-core machine with no
-other work, passed in 43 min 31 s of wall time and 11,177 processor seconds
-(10,553 user and 624 system), with 4.5 GB in the largest process. ``make
-test`` (``JOBS=8``, four builds side by side with two compile jobs each)
-passed 36 tests with ``top_monitor_p32`` as its one listed failure in
-1,739 s, with 5,518 processor seconds of builds and 3,268 of runs. ``make
-mutants`` killed 24 rows and found 6 equivalent in 275 s and 1,492
-processor seconds. The whole command is 177 s over the budget of 11,000.
-The build table below comes from an earlier run of the same tier on a
+A clean ``.ci/run`` pinned to two cores (``taskset -c 0,1``, so ``nproc``
+gives 2) passed on the tree whose last commit is "Merge the CI cuts: one
+large run for the reset and backpressure phases, and FFT libraries at -O0 in
+mutant copies that change them", with an empty home directory. The other six
+cores of the machine ran other work at a load of 18 to 31 throughout. It took
+1 h 37 min 22 s of wall time and 10,808 processor seconds (10,179 user and
+629 system), with 4.5 GB in the largest process. ``make test`` (``JOBS=2``)
+passed 34 tests with ``top_monitor_p32`` as its one listed failure, with
+5,795 processor seconds of builds and 2,921 of runs, and ``make mutants``
+killed 24 rows and found 6 equivalent in 992 processor seconds. Lint,
+elaboration and the five proofs of that tree took the remaining 1,100 or
+so. The budget is 11,000 processor seconds and 100 minutes on 2 cores, and
+the run is within both, by 192 s and by 2 min 38 s. The commit-chain proof
+and its checker came after this run, and ``make formal`` and the eleven
+top-level tests of the CI tier were run again with them and passed. No
+8-core run of this tree was made. The last 8-core run, of the tree before
+the CI cuts, passed in 43 min 31 s with 11,177 processor seconds on an
+otherwise idle machine.
+The build table below comes from an earlier 8-core run of the tier on a
 partly loaded machine, with the small ``tb_top`` still at ``-O1``.
-
-A clean ``.ci/run`` pinned to two cores (``taskset -c 0,1``) was started on
-the tree with the CI tier cuts above (last commit "Limit each simulation by
-processor time, with a wall-clock limit four times as long, so that a loaded
-machine does not fail a sound run"), on the same 8-core machine while other
-work held a load average of 10 to 24. Lint took 20.5 minutes (Verilator 425
-and 226 processor seconds for the large and small builds), elaboration 6.4
-minutes, and the formal proofs passed. In ``make test`` the builds took 4,639
-processor seconds and the first three runs passed (``top_e2e_small``,
-``top_acquire_small`` and ``top_e2e_large``) before the run was stopped
-after 2 h 6 min to free the machine. The load raised its processor times by
-8 to 87% over the same steps on a lighter load, so that run gives neither
-the two-core wall time nor a figure to hold against the budget.
 
 .. list-table:: Testbench builds of one ``.ci/run`` (``make test``)
    :header-rows: 1

@@ -98,13 +98,14 @@ come from the bit-exact C model in `dv/model/` over DPI. The channel generator
 is in `dv/channel/`. Verilator compiles the repeated modules once each as
 hierarchical blocks (`dv/verilator/hier.vlt`), and the FFT cores of each build
 once per run as two Verilator libraries that every testbench holding the FFT
-links, so the full-width builds are simulated without RTL changes. One clean `.ci/run` of the
-final tree passed in 43 min 31 s on an otherwise idle 8-core machine, with
-11,177 processor seconds (lint, elaboration, five formal proofs, the 37
-tests of `make test` with 5,518 s of builds and 3,268 s of runs, and `make
-mutants` with 24 rows killed and 6 equivalent in 1,492 s) and 4.5 GB in the
-largest process. The budget for the whole of `.ci/run` is 11,000 processor
-seconds, so that it finishes within 100 minutes on 2 cores.
+links, so the full-width builds are simulated without RTL changes. A clean `.ci/run` pinned
+to two cores passed in 1 h 37 min 22 s with 10,808 processor seconds and
+4.5 GB in the largest process (lint, elaboration, the formal proofs, the 35
+tests of `make test` with 5,795 s of builds and 2,921 s of runs, and `make
+mutants` with 24 rows killed and 6 equivalent in 992 s), within the budget
+of 11,000 processor seconds and 100 minutes on 2 cores. The commit-chain
+proof came after that run. The last 8-core run, of the tree before the cut,
+took 43 min 31 s.
 `.ci/run` installs the Debian packages it needs
 (`time`, `ccache`, `git`, `bsdextrautils`, `python3-numpy`, `python3-scipy`) and runs the test command
 with the system Python, which has SciPy. Verilator 5.052, slang, Yosys with
@@ -327,13 +328,12 @@ module, the failing paths and the layout plan are in `doc/implementation.rst`.
   jitter of 0.013 sample rms, against at most 0.0089 before the frequency
   change. The timing settings of the small build did not change, and this was
   not looked into.
-- `.ci/run` is 177 processor seconds over its budget: 11,177 against 11,000
-  in one clean run on 8 cores. Moving `model_rx_accuracy` and the long
-  demapper run out of the tier saved about 330 s, but the small `tb_top` at
-  `-O0` saves in its build about what its two runs then lose, and the new
-  proofs and the grown tests took the rest. No run on 2 cores has finished
-  (one was stopped under heavy load from other work), and `make regress`
-  has not completed.
+- `.ci/run` fits its budget with little margin: 10,808 processor seconds and
+  1 h 37 min on 2 cores against 11,000 and 100 minutes, measured before the
+  commit-chain proof (about 35 processor seconds) joined it. No 8-core run of
+  the present tree was made, so its 8-core wall time is not known. The FFT
+  butterfly checker samples 136 bits of every butterfly each cycle, about 19%
+  of a large run, and asserting one combined bit would leave more room.
 - The tests above are in `dv/known_failures.list`. They run in `make test` or
   `make regress` and do not fail either.
 - The last complete `make synth`, on the tree before the tap-bank change,
