@@ -239,7 +239,9 @@ module, the failing paths and the layout plan are in `doc/implementation.rst`.
   5.93e-3 and 9.91e-3 after lock against the bound of 1e-2 (theory 1.05e-3 at
   16.5 and 22.5 dB), and `top_acquire_qam32_p32` and
   `top_acquire_qam32_small` lock and then miss 1e-2 (3.7e-2 and 3.2e-2, the
-  32QAM floor). Every QPSK run passes in every build, `top_fmt_qpsk_large` at
+  32QAM floor). `top_acquire_qam32_large` locks at +2.5 GHz but runs at
+  0.146 after lock, the large-build 32QAM cold start described above. Every
+  QPSK run passes in every build, `top_fmt_qpsk_large` at
   3.28e-3 at 8 dB (0.31 dB from theory) after a lock at 1,923,328 symbols,
   and `top_fmt_qam16_p32` and `top_fmt_qam16_small` pass at 1.03 and 1.01 dB
   from theory, past the 1.0 dB budget and inside the testbench's allowance
