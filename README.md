@@ -194,9 +194,10 @@ module, the failing paths and the layout plan are in `doc/implementation.rst`.
   1,466,240 symbols. The equalizer holds the 32QAM output power 15 to 25%
   below the grid during the radius-directed step, which is why fixed ring
   windows failed; whether it adds to the 32QAM floor was not looked into.
-  The full-width dense cold starts (`top_acquire_qam*_small`,
-  `top_acquire_qam*_large`) have not been run with this estimate, and its
-  logic has not been synthesized.
+  At the top level `top_acquire_qam32_small` locks in 695,936 symbols and
+  `top_acquire_qam32_large` at +2.5 GHz, but both run above 1e-2 after lock
+  (`make regress`). The ring-window logic misses 480 MHz by 68.6 ps in the
+  small build (see the synthesis item below).
 - 64QAM in the large build levels off between 1e-3 and 2.2e-3 above 24 dB
   on the acceptance channel (`make penalty PENALTY_ARGS="--channels phase"`:
   1.43 dB from theory at BER 1e-2, 1e-3 not reached, against a budget of
