@@ -80,7 +80,9 @@ the unsigned low byte of the twiddle), both registered in the first cycle and
 added in the second, because a whole 16x16 constant product missed the clock
 by up to 230.1 ps.
 The build totals use the constant-twiddle butterflies. No other multiplier
-coefficient reaches a module port as a constant.
+coefficient reaches a module port as a constant. The figure of a
+constant-twiddle butterfly depends on which 32 butterflies are synthesized
+with it, by up to about 130 ps.
 
 What the figures leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -98,6 +100,14 @@ What the figures leave out
   parent's model of a lane has no such arc. Only the control modules have
   them (listed below), so a path through two of them inside ``msl_ctrl`` is not
   timed.
+- Paths that the hand-written lane model cannot follow. OpenSTA's extracted
+  models (``write_timing_model``) were tried on four subtrees (the small
+  ``msl_frame``, one small FFT core and the small ``msl_ctrl`` and
+  ``msl_freq``), where the lanes match the figures of the committed flow.
+  On ``msl_ctrl`` the extracted models give 322.9 ps against 358.8 ps,
+  because they time the path from the APB port through ``msl_regs`` and
+  ``msl_seq`` back into ``msl_regs``. That flow has had no end-to-end run and
+  is not in the repository.
 - The inside of the macros. The RAM and register-file macros are timed with
   their liberty models and not synthesized, and their area is given apart
   from the standard cells.
@@ -908,8 +918,9 @@ Failing paths
 ~~~~~~~~~~~~~
 
 The run above found three modules per build that miss 2.083 ns at the slow
-corner, all on the tap rescale of the equalizer, which broadcast the format
-gain to every tap and multiplied in the same cycle.
+corner, with 15 failing paths in each build. All of them are on the tap
+rescale of the equalizer, which broadcast the format gain to every tap and
+multiplied in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1034,7 +1045,10 @@ windows (``RINGS`` 1, 5,605 cells) misses by 68.6 ps on five paths from
 34-bit rounding add, the shift and the clamp to ``quad_re``. The paths from
 the square registers through the same add have 86.0 ps. The other frequency
 modules meet the clock (``msl_freq_pair`` 290.6 ps, the quartic without
-rings 296.2 ps, ``msl_cordic`` 944.5 ps).
+rings 296.2 ps, ``msl_cordic`` 944.5 ps). Computing the rounding constants
+from the ring shift one stage earlier would close the path without a change
+of latency, and this has not been done yet. These slacks are before
+placement and without wire parasitics.
 
 Modules without a result
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1114,6 +1128,12 @@ to synthesize and 915 s in Icarus, and the first ``tb_top`` build with the
 control netlist took 3,077 s at one compile job, with a 42 s test run. These
 runs were made with ``dv/gate/gate.py`` and the arguments of ``make gate`` plus
 ``--reuse``; ``make gate`` itself has not been run end to end.
+
+The gate-level ``top_e2e_p32`` has been run with the control netlist only.
+The frame netlist passed its reset run but was not run at the top level. A
+flat synthesis of the carrier recovery was stopped unfinished after an hour,
+and the ingest, frequency, timing, demapper, equalizer and dispersion
+netlists have not been synthesized flat or simulated.
 
 Layout
 ------
@@ -1388,3 +1408,22 @@ Every routed net of these nine layouts has its wire and none misses at either
 corner. The hold margins are small, 2.8 to 51.6 ps. The pins of each module
 are placed by the flow, not by its parent, so the wires between modules are
 not covered.
+
+These are 9 of the 44 lines of ``syn/pnr/blocks.list``. The other lines have
+no passing layout yet:
+
+- ``regs_apb`` stopped in clock-tree synthesis when hold repair reached the
+  default limit of the flow (20% of the cells in buffers) after 145 buffers,
+  with -35.0 ps left of -52.0 ps. Its line now allows 200% and has not been
+  run again.
+- ``seq_small`` was stopped by a one-hour limit in detailed routing, with 446
+  violations left in the second iteration, and ``seq_large`` was not run
+  again.
+- The other 32 lines were not finished, on a machine whose cores went to the
+  regression.
+
+The units that hold lanes, the equalizer products and tap bank, and the adder
+tree of ``msl_cdc_ted`` are not laid out. The tied butterflies carry the
+twiddles that missed before the product split, not the present worst one.
+Note that ``signoff.tcl`` falls back to placement parasitics without a
+warning when the flow leaves no SPEF file.

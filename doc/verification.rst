@@ -15,7 +15,8 @@ The tests are listed in two files. ``dv/tests.list`` holds the CI tier, which
 runs both lists in one run. ``make sim TEST="name ..."`` runs the named tests
 from either list. A test named
 in ``dv/known_failures.list`` still runs, and its result is reported, but it
-does not fail the regression. Each such test is in the README known issues.
+does not fail the regression. Each such test is in the README known issues,
+and its measurements are in Known failures in detail.
 
 Simulation build
 ----------------
@@ -1485,6 +1486,179 @@ added to that list with their reasons in the README known issues, and
      - 383
      - 250
 
+Top-level and model results
+---------------------------
+
+Every test named below runs in ``make regress``, and the tests of the CI tier
+also run in ``make test``. Each of them ran in the complete ``make regress``
+of the present RTL described above, and each passed or is a listed known
+failure. The reconfiguration, format-switch, tap-phase and format rows give
+the figures of that run. The other rows keep the figures of earlier runs of
+the same tests. Those tests compare every LLR with the chained model, so they
+check agreement, and their BER and lock figures can differ from that run by
+the spread of one run.
+
+.. list-table:: Top-level and model results
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - Figure
+     - Value
+     - Measured by
+   * - ADC-to-LLR latency at the ports
+     - 134 cycles large, 129 small and 125 at P = 32, equal to the
+       specification and the same for every block of the run. The count
+       starts at the ADC block that holds the last symbol of the block after
+       the ingest delay. Counted from the ADC block of its first symbol, the
+       latency is 135, 130 and 126 cycles. The limit is 600 cycles.
+     - ``top_e2e_large``, ``top_e2e_small``, ``top_e2e_p32``
+   * - End-to-end QPSK on a clean channel, cold start through the sequencer
+     - No bit error in 62,992 payload bits in the large build (frame at
+       symbol 777) and in the small build (frame at symbol 5555), and none in
+       94,488 bits at P = 32 (frame at symbol 1234). Every LLR and every unit
+       boundary is equal to the chained model.
+     - ``top_e2e_large``, ``top_e2e_small``, ``top_e2e_p32``
+   * - Top-level reset and backpressure
+     - Core reset alone and bus reset alone in mid-traffic, each with an
+       access in the first cycle after release, and TREADY low for one
+       cycle, in a burst and at TLAST. Every run is bit-exact with the model.
+     - ``top_reset_bus_backpressure_reset_core_large`` (``make test``),
+       ``top_reset_core_large``, ``top_reset_bus_large``,
+       ``top_backpressure_large`` and their P = 32 twins
+   * - Equalizer update loop, unit testbench
+     - 45 cycles large, 46 small and 48 at P = 32 (limit 64)
+     - ``eq_dd_*``
+   * - Equalizer update loop of the chained model, output block to the first
+       output on new taps
+     - 53 cycles large and 54 small (limit 64), and 56 at P = 32 from an
+       earlier run
+     - ``make acquisition``
+   * - Equalizer update loop at the top level, from the output block whose
+       error updates the taps to the first output on the new taps
+     - 53 cycles large (earlier run), 54 small and 56 at P = 32 (limit 64),
+       each equal to the specified figure. 17 of these cycles run from the
+       error to the output.
+     - ``top_loops_converge_large``, ``top_loops_converge_small``,
+       ``top_loops_converge_p32``
+   * - Cold start of the chained model at +2.5 GHz, and with X and Y
+       exchanged by the channel
+     - 1,466,240 symbols large, 687,744 and 671,360 small. BER after lock
+       1.47e-3 and 1.51e-3 large, 1.56e-3 and 1.54e-3 small.
+     - ``acquire_large`` (``make test``), ``acquire_small``,
+       ``acquire_exchanged_*``
+   * - Top-level cold start on the impaired channel (dispersion at the full
+       span, polarization rotation, skew, +20 ppm, 200 kHz, QPSK at the
+       Es/N0 of BER 1e-3)
+     - Small build 695,936, 712,320 and 704,128 symbols at -2.5, 0 and
+       +2.5 GHz, large build 1,539,968 symbols at +2.5 GHz (limit
+       2,000,000). Relock after a forced loss of frame 41,664, 33,472 and
+       33,472 symbols small and 50,560 large. BER after lock 1.61e-3,
+       1.83e-3 and 1.60e-3 small and 1.51e-3 large (theory 1.00e-3), and
+       1.41e-3 to 1.72e-3 after the relock. Every LLR and unit boundary is
+       equal to the chained model.
+     - ``top_acquire_minus_small``, ``top_acquire_zero_small``,
+       ``top_acquire_large``, ``top_acquire_small`` (``make test``)
+   * - Top-level timing loop at +20 and -20 ppm with a static timing phase of
+       0.4 sample, small build, +1 GHz
+     - Clock offset left after the integral path 0.112 and 0.015 ppm. The
+       NCO delay stayed within -2 to 50 and -1 to 61 for the whole run, with
+       no range error.
+     - ``top_acquire_clock_plus_small``, ``top_acquire_clock_minus_small``
+   * - Relocks at the top level, P = 32, -1 GHz
+     - After loss of signal 247,744 symbols, after loss of frame 57,280 and
+       after a timing range error 294,848. One-symbol timing slips were
+       corrected in both directions after 24,352 and 24,384 symbols. With X
+       and Y exchanged by the channel, one row swap and a cold start of
+       275,360 symbols (696,128 in the small build).
+     - ``top_loops_signal_p32``, ``top_loops_frame_p32``,
+       ``top_loops_range_p32``, ``top_loops_slip_p32``,
+       ``top_loops_exchanged_p32``, ``top_loops_exchanged_small``
+   * - Carrier drift at the top level, P = 32, QPSK at 14 dB, +1 GHz,
+       1e12 Hz/s
+     - The word followed 4.899 of the channel's 5.067 MHz, with a largest
+       error of 1.638 MHz and 0.086 MHz after the hold. No bit error in
+       541,880 bits and no loss of lock.
+     - ``top_loops_converge_p32``
+   * - Carrier step across the range with full-span dispersion, P = 32,
+       -1.25 to +1.25 GHz (the small build's edge in turns per symbol)
+     - Relock in 57,280 symbols without a range error. The NCO and the
+       sampling clock added 5.224 samples against a bank change of 5.208.
+     - ``top_loops_cd_edge_p32``
+   * - Reconfiguration at a named superframe, BER of the superframe after the
+       boundary over the steady state (limit 1.5)
+     - Format 1.017, window 0.956 and bank 1.355 at P = 32. Format 1.023,
+       window 0.927 and bank 1.397 small. Format 1.043, window 0.990 and bank
+       1.509 large (a miss, see Known failures in detail). At +2.5 and
+       -2.5 GHz, with the bank written with the delay-keeping phase, format
+       1.030 and 1.020 and bank 1.412 and 1.504 small, format 0.972 and 1.080
+       and bank 1.479 and 1.449 large. Each ratio is taken over 62,992 bits
+       after the boundary against 503,936 in the steady state, QPSK to 16QAM
+       at Es/N0 16 dB, with one sample of residual dispersion moved into the
+       bank. Cancel, apply-now and a saturation burst across a bank swap run
+       in the same tests.
+     - ``top_reconfig_*``
+   * - Format switch of every ordered pair of formats, BER of the superframe
+       after the boundary over the new format's steady state (limit 1.5), at
+       the Es/N0 where theory gives the new format a BER near 2e-3
+     - P = 32 0.918 to 1.239 in all 12 pairs, small 0.892 to 1.134 in all 6,
+       large 0.695 to 1.222 in all 12, and 1.010, 0.911 and 1.090 with a
+       quadrant slip in the switch superframe. No loss of lock, every beat's
+       format field and unused slot as sent, and every LLR equal to the
+       model. The steady state of 32QAM (4.8e-2 to 5.4e-2 at 19 dB at
+       P = 32, theory 3.3e-3) and of 64QAM (1.3e-2 at 22 dB, theory 1.75e-3)
+       is far above theory, so those ratios compare against a floor.
+     - ``top_switch_*``, ``top_switch_slip_*``
+   * - Cycle slips at the top level
+     - 13 corrections for 16 injected quadrant steps, as the three-pilot vote
+       predicts, counted alike by ``MON_SLIP`` and the frame unit, two slips
+       in one block included. No bit error outside the symbols before each
+       correcting pilot in 79,236 (P = 32) and 112,592 (large) judged
+       symbols.
+     - ``top_slips_p32``, ``top_slips_small``, ``top_slips_large``
+   * - Common tap phase after lock at the top level, QPSK at 12 dB, +1 GHz,
+       eight snapshots 131,072 symbols apart
+     - Each row turned at most 0.0153 rad per interval at P = 32, 0.0201 in
+       the small build and 0.0117 in the large build (limit 0.1), with no
+       steady direction.
+     - ``top_taps_p32``, ``top_taps_small``, ``top_taps_large``
+   * - Registers at the top level
+     - Every register of the map through the C header, the PSLVERR cases,
+       interrupt set, mask and clear, and an access in the first cycle after
+       each reset, all equal to the model.
+     - ``top_regs_p32``, ``top_regs_small``, ``top_regs_large``
+   * - Monitor counters at the top level
+     - Pilot errors equal to the pilots that the channel inverted. Drop,
+       saturation, loss-of-lock, relock, timeout, alignment and slip counts
+       equal to the events of the run. Every EVM sum equal to the model over
+       the specified interval. The EVM SNR is a known failure.
+     - ``top_monitor_p32``, ``top_monitor_small``, ``top_monitor_large``
+   * - QPSK and 16QAM through the whole receiver on the acceptance channel,
+       after 4,096 blocks of decision-directed convergence
+     - P = 32: QPSK BER 1.21e-3 at Es/N0 10 dB (theory 7.8e-4), 16QAM
+       1.81e-3 at 17 dB (1.01 dB from theory). Small: QPSK 3.81e-3 at 9 dB
+       (0.48 dB), 16QAM 4.46e-3 at 16 dB (1.00 dB). Large: QPSK 3.28e-3 at
+       8 dB (theory 2.41e-3). RTL and model are equal bit for bit.
+     - ``top_fmt_qpsk_p32`` (``make test``), ``top_fmt_qam16_p32``,
+       ``top_fmt_qpsk_small``, ``top_fmt_qam16_small``,
+       ``top_fmt_qpsk_large``
+   * - CPR fixed-point penalty against its floating-point twin
+     - At most 0.09 dB at BER 1e-2, every format, A = 96, 200 kHz
+     - ``model_cpr_accuracy``
+   * - Receiver model against its floating-point twin, equalizer to LLRs,
+       A = 96, 200 kHz
+     - At most 0.21 dB at BER 1e-2 (32QAM, large build), every format of
+       both builds (limit 0.3). Each Es/N0 point is scored over 40
+       superframes after 8,192 blocks of convergence (1.26 million bits per
+       point for QPSK, 2.52 million for 16QAM, 3.15 million for 32QAM and
+       3.78 million for 64QAM), and each BER has its 95% Wilson interval.
+     - ``make accuracy``
+   * - FFT against NumPy at N = 128
+     - Worst error 1.34 LSB, rms 0.39 (bounds 8.45 and 1.0)
+     - ``fft_p32``
+
+``make accuracy`` prints the penalty of every format with its 95% interval,
+and those figures are not copied into the documents.
+
 Invariants
 ----------
 
@@ -1729,7 +1903,7 @@ Cases
        and counted
      - ``top_slips_p32``, ``top_slips_small``, ``top_slips_large`` (quadrant
        steps on one or both polarizations, two in one block included)
-     - see the README
+     - see Top-level and model results
    * - Window change with the covariance sums mid-window
      - ``cpr_window_*`` and ``cpr_pairs_*`` (all 64 ordered pairs of old and
        new A in every format)
@@ -1745,11 +1919,11 @@ Cases
      - ``freq_coarse_edge_p32`` and ``freq_coarse_*`` (unit);
        ``top_acquire_*`` at +/-2.5 GHz and ``top_reconfig_plus_*``,
        ``top_reconfig_minus_*`` (format and bank change at +/-2.5 GHz)
-     - see the README
+     - see Top-level and model results
    * - ADC saturation bursts during a bank swap
      - ``cdc_*`` (full-scale bursts across swaps) and ``top_reconfig_*``
        (ADC gain raised four times on the 8 blocks around a swap)
-     - see the README
+     - see Top-level and model results
    * - Bank writes between arming and the swap at the multiplier
      - ``ctrl_cd_bank``
      - passing
@@ -1759,7 +1933,7 @@ Cases
    * - Bank change at both offset limits with the delay-keeping phase
      - ``top_reconfig_plus_*``, ``top_reconfig_minus_*`` (bank written with
        the delay-keeping phase at the offset read from ``FRQ_EST``)
-     - see the README
+     - see Top-level and model results
    * - Reset of one group alone, in mid-traffic, access in the first cycle
        after release
      - ``reset_sync``, ``ctrl_reset_core``, ``ctrl_reset_bus``,
@@ -1779,13 +1953,13 @@ Cases
        apply-now, BER of the superframe after the boundary within 1.5 times
        the steady state
      - ``top_reconfig_p32``, ``top_reconfig_small``, ``top_reconfig_large``
-     - see the README
+     - see Top-level and model results
    * - Relock after loss of signal, loss of frame and a timing range error;
        X and Y exchanged; one-symbol timing slips; skew change at a commit
      - ``top_loops_*`` (every case at P = 32, and convergence and the
        exchanged case at full width, in ``make test``; the other full-width
        cases in ``make regress``)
-     - see the README
+     - see Top-level and model results
 
 Whole-receiver accuracy
 -----------------------
@@ -2425,6 +2599,25 @@ level is the same with ``msl_cpr_float`` in place of the fixed unit, on AWGN
 without phase noise, and with nearest-point decisions. A smaller decision-directed equalizer step
 changed neither BER nor MER, so the equalizer is not its cause.
 
+Present design
+^^^^^^^^^^^^^^
+
+The "As is" column above is the present design on the ``phase`` channel,
+measured with ``make penalty PENALTY_ARGS="--channels phase"``. QPSK is
+0.20 dB from theory at BER 1e-3 in the large build and 0.23 dB in the small
+build, and 16QAM 0.56 dB and 0.74 dB, so both meet the budget of 1.0 dB.
+Their BER falls below 1e-5, at 13.5 dB for QPSK and at 21 dB for 16QAM.
+64QAM is 1.43 dB from theory at 1e-2 and levels off near 2e-3, so it misses
+its budget of 1.5 dB at 1e-3.
+
+32QAM was measured with ``--formats 32QAM`` on the tree that holds the
+ring-selected coarse estimate, without the frequency genie. It locks and is
+3.10 dB from theory at 1e-2 and 4.02 dB at 1e-3 in the large build, and
+3.99 dB at 1e-2 in the small build, where 1e-3 is not reached. Both builds
+level off. These figures are 0.3 to 1.0 dB worse than with the carrier offset
+given by the genie. The causes of both floors are in Known failures in
+detail.
+
 Acquisition
 -----------
 
@@ -2674,3 +2867,266 @@ unchanged bit for bit by the ring windows, and the steps of ``make
 acquisition`` run one at a time with two draws passed all 182 checks (large
 1,466,240 to 1,474,432 symbols, small 671,360 to 704,128, worst BER after
 lock 1.84e-3).
+
+Known failures in detail
+------------------------
+
+This section gives the measurements behind the known-issues list of the
+README. Every test of ``dv/known_failures.list`` is named here. Those tests
+still run in ``make test`` or ``make regress`` and fail neither target.
+
+64QAM phase-estimate floor
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+64QAM in the large build levels off between 1e-3 and 2.2e-3 above 24 dB on
+the acceptance channel. ``make penalty PENALTY_ARGS="--channels phase"``
+measures 1.43 dB from theory at BER 1e-2 and does not reach 1e-3, against a
+budget of 1.5 dB at 1e-3 and no floor. The cause is the self-noise of the
+single-stage phase estimate. It is about 2.5 degrees rms per polarization at
+A = 96 without noise, while the outer points cross a decision boundary only
+at about 8 degrees. The level is the same on AWGN alone, with the
+floating-point twin of the carrier recovery, and with nearest-point
+decisions in place of the LLRs. A = 256 lowers it to 1.9e-4 at 28 dB.
+
+A decision-directed second estimate over the same window, measured as the
+``cprdd`` stand-in (``--phase-stages cprdd``), gives 0.61 dB at 1e-2 and
+0.88 dB at 1e-3. Two passes (``cprdd2``) give 0.48 and 0.71 dB, with 1.7e-5
+still left at 28 dB. The reference circuit is single stage and the carrier
+recovery has no second stage, so the miss stands at its best figure.
+
+At the top level ``top_fmt_qam64_p32`` runs at 9.5e-3 at 23 dB (3.18 dB from
+theory) and ``top_fmt_qam64_large`` at 1.17e-2 at 22 dB (2.53 dB). A 64QAM
+cold start at P = 32 locks in 274,144 symbols and runs at 1.17e-2 after lock
+against the limit of 1e-2 (``top_acquire_qam64_p32``).
+
+32QAM phase estimate and acquisition
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+32QAM misses its budget for the same kind of reason. With the carrier offset
+given by a genie (``--phase-stages freq``) it is 2.11 dB from theory at 1e-2
+and 3.70 dB at 1e-3 in the large build, and 3.89 and 4.83 dB in the small
+build. Its estimate rests on the lifted inner ring, which holds one symbol in
+eight, so additive noise on those symbols dominates at low Es/N0. Two
+decision-directed passes bring it to 1.28 and 0.93 dB (large) and 1.65 and
+1.12 dB (small). The shift-3 clamp of the lift also pulls the estimate of a
+turned constellation toward the axes, by up to 4.6 degrees at 19 dB in the
+floating-point twin. Removing the clamp gave no gain in the chain, so it
+stays. After a switch from a locked format, 32QAM runs at 4.8e-2 to 5.4e-2
+at 19 dB at P = 32 (theory 3.3e-3, ``top_switch_*_qam32_p32``).
+
+32QAM acquires from a cold start in the P = 32 and small builds, but not in
+the large build at the edge of the range. The coarse frequency estimate keeps
+only the rings on the grid diagonals, with windows set against the measured
+symbol power. In the acquisition harness at 19.5 dB with KC 10, P = 32 at
++1.25 GHz locked in 265,952 to 519,904 symbols over four draws, and the small
+build in 671,360 to 679,552 symbols at -2.5, 0 and +2.5 GHz. In the large
+build at +/-2.5 GHz the coarse word is 47,000 to 65,000 units off, the frame
+step times out, and the frequency step begins only after 1.33 million
+symbols, so no retry fits within two million. At 0 GHz the large build locks
+in 1,466,240 symbols. During the radius-directed step the equalizer holds the
+32QAM output power 15 to 25% below the grid, which is why fixed ring windows
+failed. Whether this adds to the 32QAM floor was not looked into.
+
+``top_acquire_qam32_p32`` reached valid LLRs in 1,011,424 symbols at KC 8 and
+306,912 at KC 10, and fails only its BER bound (3.0e-2 to 3.7e-2 at 20.1 dB
+against 1e-2, the floor above). ``top_acquire_qam32_small`` locks in 695,936
+symbols and ``top_acquire_qam32_large`` locks at +2.5 GHz, but both run
+above 1e-2 after lock. The ring-window logic misses 480 MHz by 68.6 ps in the
+small build (see Failing paths in the implementation document).
+
+Dense formats at the top level
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In the complete ``make regress`` of the present tree, ``top_fmt_qam16_large``
+finds no valid LLR within 2,000,000 symbols, and ``top_fmt_qam32_p32`` and
+``top_fmt_qam32_small`` find no 32QAM lock. The formats flow of the testbench
+acquires with KC 6 in every format, where ``doc/units/freq.rst`` asks for
+KC 8 (16QAM) or KC 10 (32QAM) during acquisition. Its coarse word therefore
+came 81,440 units off (16QAM, large) and 144,736 units off (32QAM, small),
+and the large build leaves no time for a second try. This testbench fault is
+not fixed yet.
+
+``top_fmt_qam32_large`` locks and runs at 5.56e-2 at 19 dB (4.22 dB from
+theory), which is the 32QAM floor. ``top_acquire_qam16_large`` and
+``top_acquire_qam64_large`` pass, at 5.93e-3 and 9.91e-3 after lock against
+the bound of 1e-2 (theory 1.05e-3 at 16.5 and 22.5 dB).
+``top_acquire_qam32_p32`` and ``top_acquire_qam32_small`` lock and then miss
+1e-2 (3.7e-2 and 3.2e-2). ``top_acquire_qam32_large`` locks at +2.5 GHz but
+runs at 0.146 after lock, which is the large-build 32QAM cold start described
+above. Every QPSK run passes in every build, ``top_fmt_qpsk_large`` at
+3.28e-3 at 8 dB (0.31 dB from theory) after a lock at 1,923,328 symbols.
+``top_fmt_qam16_p32`` and ``top_fmt_qam16_small`` pass at 1.03 and 1.01 dB
+from theory, which is past the 1.0 dB budget but inside the allowance of the
+testbench for the count of one run.
+
+Monitor EVM SNR
+^^^^^^^^^^^^^^^
+
+The EVM SNR of the monitor fails its tolerance for 32QAM. At 20 dB it reads
+2.5 to 2.8 dB below the ideal receiver in all three builds
+(``top_monitor_p32``, ``top_monitor_small``, ``top_monitor_large``) against
+the 2.0 dB allowed. The cause is the 32QAM phase-estimate error, where about
+6 degrees rms puts an error term near -19.6 dB. QPSK and 16QAM are within
+0.6 dB, but QPSK at 8 dB reads 0.46 to 0.53 dB above the ideal receiver
+against the 0.5 dB allowed, which is the spread of one interval.
+
+Format switch with slips
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+After a commit from QPSK to 32QAM on a clean channel, 10 to 30% of the 32QAM
+symbols of the first two superframes carried bit errors. Three causes were
+found and fixed:
+
+- the truncated Gram-Schmidt step of the ingest,
+- the 32QAM estimator self-noise of the carrier recovery, where the inner
+  ring is now lifted by three bits,
+- the gain of the equalizer, which now scales by the ratio of the grid rms
+  values at the commit block.
+
+``top_slip_switch_p32`` now passes, with the slips of that superframe
+corrected and counted. ``top_slip_switch_small`` (``make regress``) now
+corrects and counts every slip, but 14 symbols of the first 32QAM
+superframe after the commit carry one or two bit errors on the noise-free
+channel. ``top_slip_switch_large`` has not been rerun. Both stay in the list.
+
+Dispersion bank change
+^^^^^^^^^^^^^^^^^^^^^^
+
+A bank change that moves one sample of residual dispersion from the
+equalizer into the bank misses the limit of 1.5 in ``top_reconfig_large``
+(1.509) and ``top_reconfig_minus_small`` (1.504), and
+``top_reconfig_plus_large`` (1.479) and ``top_reconfig_minus_large`` (1.449)
+come close to it (``make regress``). The equalizer keeps correcting the moved
+sample until the decision-directed update has unlearned it. That update loop
+is 53 blocks in the large build, which is 83% of the judged 8,192 symbols,
+against 22% at P = 32.
+
+The ratios were 1.15 to 1.27 on earlier trees. They rose when the
+Gram-Schmidt rounding fix removed the 16QAM floor, which lowered the
+steady-state BER at 16 dB from 1.4e-2 to 4e-3, while the extra errors after
+the swap did not grow. With the noise raised until the steady BER matches
+the old floor, the chained model gives 1.130 at P = 32 against 1.139 before.
+A swap without a move gives 0.965, so the swap itself is hitless, and neither
+the tap phase pin nor the frequency loop takes part.
+
+In the chained model a move of half a sample gives 1.046 at P = 32 and 1.112
+at P = 128, so the specification should limit a bank change to half a sample
+and split a larger move. That change and its top-level tests are not made
+yet. A larger decision-directed step helps at P = 32 (1.140 at step 7
+against 1.237 at step 8) but not in the large build (1.510). The sentence of
+``doc/interface.rst`` that a larger step makes the superframe worse is
+therefore wrong at P = 32.
+
+A move of more than one sample misses the limit by far, with a BER ratio of
+2.410 for two samples (``top_reconfig_residual2_p32``) and 10.773 for four
+(``top_reconfig_residual4_p32``). These were 1.669 and 4.317 on an earlier
+tree. The specification limits a bank change to one sample and tells you to
+split a larger move.
+
+Receiver model accuracy
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``model_rx_accuracy`` fails on small-build 32QAM, which is 0.69 dB from the
+floating-point twin at BER 1e-2 against the limit of 0.3 dB, while every
+other format of both builds is within 0.05 dB. Both chains level off near
+24 dB just under 1e-2 there, so the crossing moves by tenths of a dB with
+small changes. It gave 0.10 and 0.295 dB on two earlier trees.
+
+The whole-chain accuracy of ``make accuracy`` passes for QPSK in both builds
+and for 16QAM in the large build, at most 0.03 dB from the floating-point
+twin. Small-build 32QAM fails, because neither the fixed-point chain nor its
+twin reaches 1e-2 by 21 dB (1.92e-2 and 1.22e-2). Large-build 32QAM and
+64QAM and small-build 16QAM were not rerun, and ``model_rx_accuracy`` was not
+rerun outside ``make regress``.
+
+Frequency loop
+^^^^^^^^^^^^^^
+
+At a carrier drift of 1e12 Hz/s the frequency loop lags by 291 units
+(2^-24 turn per symbol) in the large build and 583 in the small build, over
+the 256-unit residual bound. The bound holds up to 8.8e11 Hz/s large and
+4.4e11 Hz/s small. A drift integrator in the loop filter would remove the
+lag.
+
+In the small build the frequency word wanders by 198 to 447 units rms at
+22.5 dB, above the 256-unit bound that the specification states at the
+64QAM reference point. The small build has no 64QAM.
+
+QPSK is not clipped in the hold phase of the frequency loop, because its
+healthy readings fill the detector range at its lowest Es/N0. One corrupted
+QPSK estimate can therefore still move the word by up to 8,192 units.
+
+Timing and equalizer loops
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``top_loops_cd_edge_large`` relocks after the carrier step to +2.5 GHz with
+dispersion at the full span in 91,264 symbols without a range error. The NCO
+and the sampling clock add 4.989 samples against a bank change of 5.208,
+where 0.1 is allowed, and 14 bits in 62,992 are in error after the relock.
+The same check passes at P = 32 (0.016 off) and in the small build (0.010
+off). The judgement comes a fixed number of superframes after the relock,
+which is half as many loop updates in the large build. Whether the loop has
+not settled yet or keeps an offset is not known. The full-width
+``top_loops_converge_small`` and ``top_loops_converge_large`` now pass, with
+update loops of 54 and 53 cycles as specified and the 1e12 Hz/s drift held
+with 1 and 3 bit errors.
+
+In the small build one channel draw in eight at +/-2.5 GHz shows an NCO
+jitter of 0.013 sample rms, against at most 0.0089 before the frequency
+change. The timing settings of the small build did not change, and this was
+not looked into.
+
+Only 6 bits of the timing phase reach the interpolator (1/64 sample). When
+the phase dithers across a step the timing error reaches 1/128 sample, which
+costs about 0.03 dB for 16QAM at 22 dB and 0.1 dB for 64QAM at 27 dB by
+estimate.
+
+The phase pin of the equalizer holds the sum of the two row phases, so a
+phase bias on one polarization only turns the rows apart at half its size.
+No test applies unequal biases.
+
+Checkers, proofs and test limits
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- The progress bound is proved with every step timeout at 7 or less, because
+  the proof with full 16-bit timeouts did not finish in 15 minutes and an
+  ``abc pdr`` attempt stopped on undefined bits.
+- The commit-chain proof (``msl_chain``) covers the setting registers in the
+  top module of each unit, not how the lanes use them. Its checker
+  ``msl_commit_chain_chk`` has not been shown to fire on a deliberate bug in
+  simulation.
+- The output-phase checker ``msl_phase_slip_chk`` reads the quadrant turn of
+  each sub-block of the frame unit back from its symbols. It skips the slip
+  count of a block that is invalid or has a sub-block whose turn cannot be
+  read (for example one of all-zero symbols). It is bound to ``msl_top``
+  only, so the frame unit tests rely on ``msl_frame_slip_chk``.
+- No P = 32 test can kill mutant m24, because a P = 32 block holds one
+  sub-block, so its row builds the small frame testbench.
+- slang ``-Weverything`` reports sign-conversion and mixed-width warnings in
+  several units. Lint runs slang with ``-Wextra``.
+- The RAM macro models return old data when a read and a write hit the same
+  word on one edge, because the macro libraries do not specify that case.
+- The CPR window checks the epoch by parity, so it is exact only when commits
+  are at least 8 sub-blocks apart. The commit controller guarantees this.
+- The pilot vote sees only the net turn between pilots, so two slips in one
+  pilot period give one correction, or none when they cancel.
+
+CI budget and coverage
+^^^^^^^^^^^^^^^^^^^^^^
+
+``.ci/run`` fits its budget with little margin. The run described under
+Simulation build took 10,808 processor seconds and 1 h 37 min on 2 cores
+against 11,000 and 100 minutes, and it was measured before the commit-chain
+proof (about 35 processor seconds) joined. No 8-core run of the present tree
+was made, so its 8-core wall time is not known. The FFT butterfly checker
+samples 136 bits of every butterfly in each cycle, which is about 19% of a
+large run, and asserting one combined bit would leave more room.
+
+``make coverage`` has not been run over the whole CI tier. The six unit runs
+of Coverage give 97.4% of the 588 lines and 94.5% of the 238 branches in the
+files they compile, and 40 of the 92 cover points. No other unit and no
+top-level testbench has coverage data yet, so the 90% target and the cover
+points are not shown. At the measured cost of coverage, a coverage
+``make test`` would take about 4,500 processor seconds more than today and
+does not fit the CI budget as it stands. It is therefore not part of
+``.ci/run``.
