@@ -256,6 +256,46 @@ module msl_seq_commit_sva (
   assert property (@(posedge clk) disable iff (checks_off)
       timed && same_cfg |-> run_now < reach[STEPS] - reach[entry_now-1]);
 
+  // Cycles left in the run, loaded at its start and counted down every cycle
+  logic [W_RUN-1:0] left;
+  logic steady;
+  wire steady_now = restarted || (steady && reg_step_cfg == run_cfg);
+  wire [W_RUN-1:0] budget_now = reach[STEPS] - reach[entry_now-1];
+  wire [W_RUN-1:0] left_now = restarted ? reach[STEPS] - reach[state_q-1] - 1'b1 : left;
+  wire [W_RUN-1:0] step_left = W_RUN'(timeout_now - step_cnt_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left <= '0;
+      steady <= 1'b0;
+    end else begin
+      left <= left_now - 1'b1;
+      steady <= steady_now;
+    end
+  end
+
+  // Only the steps of the table are reached
+  a_state_range :
+  assert property (@(posedge clk) disable iff (checks_off) state_q <= 4'd9);
+
+  // Steps of one run only move forward
+  a_run_forward :
+  assert property (@(posedge clk) disable iff (checks_off) timed |-> entry_now >= 4'd1 && entry_now <= state_q);
+
+  // A step never outlasts its timeout while the settings hold
+  a_step_timeout :
+  assert property (@(posedge clk) disable iff (checks_off) timed && steady_now |-> step_cnt_q <= timeout_now);
+
+  // Cycles left cover the rest of this step and every later step
+  a_run_left :
+  assert property (@(posedge clk) disable iff (checks_off)
+      timed && steady_now |-> left_now >= reach[STEPS] - reach[state_q] + step_left);
+
+  // Cycles used and cycles left add up to the bound of the run
+  a_run_split :
+  assert property (@(posedge clk) disable iff (checks_off)
+      timed && steady_now |-> run_now + left_now + 1'b1 == budget_now && left_now < budget_now);
+
   c_cold_lock :
   cover property (@(posedge clk) disable iff (checks_off)
       last_state == 4'd8 && state_q == 4'd9 && entry == 4'd1);

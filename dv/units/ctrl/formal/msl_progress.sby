@@ -3,7 +3,7 @@ prove
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 2
 
 [engines]
 smtbmc bitwuzla

@@ -7,8 +7,7 @@ module msl_progress_formal (
 `include "msl_seq_dut.svh"
 
   localparam integer STEPS = 8;
-  localparam integer W_RUN = 8;
-  localparam [15:0] TIMEOUT_MAX = 16'd7;
+  localparam integer W_RUN = 20;
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_LOCKED = 4'd9;
 
@@ -17,31 +16,41 @@ module msl_progress_formal (
   always @(posedge clk) step_cfg_q <= reg_step_cfg;
   always @(*) if (!init) assume (reg_step_cfg == step_cfg_q);
 
-  // Keep every timeout small, so the sums stay short
-  genvar limit;
-  for (limit = 0; limit < STEPS; limit = limit + 1) begin : g_limit
-    always @(*) assume (reg_step_cfg[limit*32+16+:16] <= TIMEOUT_MAX);
-  end
-
-  // Cycles up to the end of each step, sums of TIMEOUT + 1
-  logic [W_RUN-1:0] reach[0:STEPS];
+  // Sum TIMEOUT + 1 from each step to the last timed step
+  logic [W_RUN-1:0] rest[1:STEPS+1];
   integer step;
   always @(*) begin
-    reach[0] = '0;
-    for (step = 1; step <= STEPS; step = step + 1)
-      reach[step] = reach[step-1] + reg_step_cfg[(step-1)*32+16+:W_RUN] + 1'b1;
+    rest[STEPS+1] = '0;
+    for (step = STEPS; step >= 1; step = step - 1)
+      rest[step] = rest[step+1] + W_RUN'(reg_step_cfg[(step-1)*32+16+:16]) + 1'b1;
   end
 
-  // Count the cycles of one run of forward steps
+  // Follow one run of forward steps
   logic [3:0] last_state = ST_IDLE;
   logic [3:0] entry = ST_IDLE;
   logic [W_RUN-1:0] run = '0;
+  logic [W_RUN-1:0] left = '0;
+  logic [W_RUN-1:0] budget = '0;
   wire timed = seq_state != ST_IDLE && seq_state != ST_LOCKED;
   wire advanced = last_state != ST_IDLE && seq_state == last_state + 1'b1 && seq_step_cycles == 16'd0;
   wire restarted = timed && seq_step_cycles == 16'd0 && !advanced;
 
-  // Reasons the specification gives for entering a step other than the next one
+  wire [3:0] entry_now = restarted ? seq_state : entry;
+  wire [W_RUN-1:0] run_now = restarted ? '0 : run;
+  wire [W_RUN-1:0] budget_now = restarted ? rest[seq_state] : budget;
+  wire [W_RUN-1:0] left_now = restarted ? rest[seq_state] - 1'b1 : left;
   wire [15:0] timeout_now = reg_step_cfg[(seq_state-1)*32+16+:16];
+  wire [W_RUN-1:0] step_left = W_RUN'(timeout_now - seq_step_cycles);
+
+  always @(posedge clk) begin
+    last_state <= seq_state;
+    entry <= entry_now;
+    run <= run_now + 1'b1;
+    left <= left_now - 1'b1;
+    budget <= budget_now;
+  end
+
+  // Note the reasons the specification gives for entering a step other than the next one
   logic reason = 1'b0;
   always @(posedge clk) begin
     reason <= (seq_state == ST_IDLE && reg_cmd_start) || (seq_state != ST_IDLE && !ing_valid) ||
@@ -49,21 +58,16 @@ module msl_progress_formal (
         (seq_state >= 4'd8 && frm_align_step) || (timed && seq_step_cycles >= timeout_now);
   end
 
+  // Cycles left cover the rest of this step and every later step
+  integer now;
   always @(posedge clk) begin
-    last_state <= seq_state;
-    if (restarted) begin
-      entry <= seq_state;
-      run <= {{(W_RUN - 1) {1'b0}}, 1'b1};
-    end else begin
-      run <= run + 1'b1;
+    if (rst_n && !init) begin
+      assert (seq_state <= ST_LOCKED);
+
+      for (now = 1; now <= STEPS; now = now + 1)
+        if (seq_state == now) assert (left_now >= rest[now+1] + step_left);
     end
   end
-
-  wire [W_RUN-1:0] run_now = restarted ? '0 : run;
-  wire [3:0] entry_now = restarted ? seq_state : entry;
-  wire [W_RUN-1:0] done_before = reach[seq_state-1] - reach[entry_now-1];
-  wire [W_RUN-1:0] whole_run = reach[STEPS] - reach[entry_now-1];
-  wire [W_RUN-1:0] cold_bound = reach[STEPS];
 
   always @(posedge clk) begin
     if (rst_n && !init && timed) begin
@@ -76,12 +80,14 @@ module msl_progress_formal (
       // A step never outlasts its timeout
       assert (seq_step_cycles <= timeout_now);
 
-      // Cycles spent so far fit the spans of the steps passed
-      assert (run_now <= done_before + seq_step_cycles);
+      // Cycles used and cycles left add up to the bound of the run
+      assert (budget_now == rest[entry_now]);
+      assert (run_now + left_now + 1'b1 == budget_now);
+      assert (left_now < budget_now);
 
       // The run reaches LOCKED or is restarted within its bound
-      assert (run_now < whole_run);
-      if (entry_now == 4'd1) assert (run_now < cold_bound);
+      assert (run_now < rest[entry_now]);
+      if (entry_now == 4'd1) assert (run_now < rest[1]);
     end
   end
 
