@@ -1841,7 +1841,7 @@ so each simulation that holds the unit checks it as well.
      - 27
      - ``msl_demap_stream_chk`` and ``msl_demap_sva``
 
-The six proofs took 91 processor seconds together in one ``make formal``.
+The six proofs took 47 processor seconds together in one ``make formal``.
 The top-level AXI4-Stream port is wired straight from the demapper, so the
 ``msl_demap`` proof covers it.
 
@@ -1860,11 +1860,20 @@ at depth 2. With ``msl_commit``, a commit armed for superframe n reaches
 every unit with the first block of n, or it is refused or cancelled before
 its decision point and no unit changes.
 
-The progress proof holds ``SEQ_STEPn`` constant for the run and every
-``TIMEOUT`` at 7 or less, because with full 16-bit timeouts the induction
-did not finish within 15 minutes. The bound has the same form for any
-timeout values, and ``msl_seq_commit_sva`` checks it in simulation at the
-timeouts that each test programs. In the demapper proof the LLR arithmetic
+The progress proof holds ``SEQ_STEPn`` constant for the run and leaves
+every ``TIMEOUT`` free up to 0xFFFF. A run entered at step j with its step
+counter at zero reaches LOCKED or restarts within the sum over s = j to 8 of
+(``TIMEOUT`` of step s + 1) cycles, which is 524,289 cycles from an accepted
+START with every timeout at 0xFFFF. The harness keeps a count of the cycles
+left in the run, loaded at its start and counted down every cycle, and
+asserts that it covers the rest of the present step and every later step.
+With that invariant and the range of the state register the induction
+closes at depth 2 in 9 processor seconds, so the bound holds for any run
+length and any timeout values. A copy of ``msl_seq`` whose step outlasts
+its timeout fails the proof, and so does a bound one cycle too tight.
+``msl_seq_commit_sva`` checks the same cycles-left invariant in simulation
+while the settings of a run are unchanged.
+In the demapper proof the LLR arithmetic
 of ``msl_demap_llr`` is replaced by free values of the same latency
 (``msl_demap_llr_cut.v``), so the proof covers the stream and the setting
 chain, and the LLR values are checked in simulation by
@@ -3088,13 +3097,15 @@ No test applies unequal biases.
 Checkers, proofs and test limits
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-- The progress bound is proved with every step timeout at 7 or less, because
-  the proof with full 16-bit timeouts did not finish in 15 minutes and an
-  ``abc pdr`` attempt stopped on undefined bits.
+- The progress bound is proved with the step settings held constant during
+  a run, because a ``TIMEOUT`` written in mid-step changes the bound of that
+  step. Simulation checks it only while the settings are unchanged.
 - The commit-chain proof (``msl_chain``) covers the setting registers in the
-  top module of each unit, not how the lanes use them. Its checker
-  ``msl_commit_chain_chk`` has not been shown to fire on a deliberate bug in
-  simulation.
+  top module of each unit, not how the lanes use them, which only
+  simulation checks. Its checker ``msl_commit_chain_chk`` fired on a
+  deliberate bug in a copy of the tree, a frequency unit that loads its
+  staged settings one block late (``top_e2e_p32``, assertion
+  ``a_freq_epoch`` at cycle 1849).
 - The output-phase checker ``msl_phase_slip_chk`` reads the quadrant turn of
   each sub-block of the frame unit back from its symbols. It skips the slip
   count of a block that is invalid or has a sub-block whose turn cannot be

@@ -464,7 +464,7 @@ The bound checkers ``msl_seq_sva``, ``msl_seq_commit_sva``,
 every simulation. Four SymbiYosys proofs in ``dv/units/ctrl/formal``
 (``msl_seq``, ``msl_regs``, ``msl_commit`` and ``msl_progress``, run from that
 directory with ``sby -f <proof>.sby``) use the P = 32 include set and pass by
-k-induction at depth 8. The commit and progress proofs are described in the
+k-induction, at depth 2 for ``msl_progress`` and at depth 8 for the others. The commit and progress proofs are described in the
 verification plan. The first two prove that every timed step ends
 within its timeout plus one cycle, so acquisition progress is bounded by
 the sum of the timeouts, that at most one commit is pending, staged or
