@@ -21,7 +21,8 @@ FLOOR_BER = 1e-5
 Z95 = 1.959963984540054
 POINT = re.compile(r"point P=(\d+) format=(\S+) channel=(\S+) ideal=(\S+) esn0=(\S+) bits=(\d+) "
                    r"errors=(\d+) ideal_demap_errors=(\d+) superframes=(\d+) losses=(\d+) "
-                   r"mer_eq=(\S+) mer_frame=(\S+)$")
+                   r"mer_eq=(\S+) mer_frame=(\S+)( .*)?$")
+EXTRA = re.compile(r"phase_rms=(\S+)")
 
 
 def wilson(errors, bits):
@@ -90,6 +91,10 @@ def run_job(args, job):
         command += ["max=8", "errors=400"]
     elif channel == "phase":
         command += ["max=48"]
+    if args.acquire is not None:
+        command += [f"acquire={args.acquire:.2f}"]
+    if args.seed is not None:
+        command += [f"seed={args.seed}"]
     start = time.time()
     with open(log, "w") as out:
         out.write(" ".join(command) + "\n")
@@ -105,9 +110,11 @@ def parse(log):
             found = POINT.match(line.strip())
             if found:
                 g = found.groups()
+                extra = EXTRA.search(g[12] or "")
                 rows.append({"esn0": float(g[4]), "bits": int(g[5]), "errors": int(g[6]),
                              "ideal_errors": int(g[7]), "losses": int(g[9]),
-                             "mer_eq": float(g[10]), "mer_frame": float(g[11])})
+                             "mer_eq": float(g[10]), "mer_frame": float(g[11]),
+                             "phase_rms": float(extra.group(1)) if extra else math.nan})
     return rows
 
 
@@ -169,6 +176,7 @@ def report(args, results):
                   f"{r['errors']} errors in {bits} bits, BER {r['errors'] / max(bits, 1):.3e} "
                   f"(95% {lo:.2e} to {hi:.2e}), nearest point {r['ideal_errors'] / max(bits, 1):.3e}, "
                   f"theory {ber(name, r['esn0']):.3e}, MER {r['mer_eq']:.2f}/{r['mer_frame']:.2f} dB, "
+                  f"phase {fmt(r['phase_rms'])} deg rms, "
                   f"{r['losses']} losses")
 
     if args.mode == "accuracy":
@@ -232,6 +240,9 @@ def main():
     parser.add_argument("--stages", nargs="*", default=STAGES)
     parser.add_argument("--phase-stages", nargs="*", default=[], choices=PHASE_STAGES,
                         help="stand-ins also measured on the phase channel")
+    parser.add_argument("--acquire", type=float, default=None,
+                        help="Es/N0 of the cold start in dB, the highest point of the curve when not given")
+    parser.add_argument("--seed", type=int, default=None, help="base of the channel seed, 1000 when not given")
     parser.add_argument("--report-only", action="store_true")
     parser.add_argument("--keep", action="store_true", help="keep the finished curves of an earlier run")
     args = parser.parse_args()

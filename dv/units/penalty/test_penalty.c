@@ -60,6 +60,7 @@ typedef struct {
   long long target_errors;
   int llr_scale;
   int window_code;
+  double adc_gain;
 } pen_case_t;
 
 /* Register settings, those of the acquisition harness */
@@ -67,7 +68,7 @@ static msl_harness_settings_t settings = MSL_HARNESS_SETTINGS;
 
 /* Proportional gain of the cold start, the build's own when negative, and the gain after lock */
 static int cold_kp = -1;
-static const int track_kp = 2;
+static int track_kp = 2;
 
 static uint32_t timing_kp(int p) { return msl_harness_timing_kp(p, cold_kp); }
 
@@ -550,6 +551,14 @@ typedef struct {
   int eq_symbol[256][2][2 * MSL_P_MAX];
   double fit_error[2];
   double fit_signal[2];
+  double fit_gain[2];
+  double fit_phase[2];
+  long long fit_count[2];
+  long long slip_blocks;
+  long long slip_errors;
+  long long turned_errors;
+  long long sub_errors;
+  double axis_turn;
   int label_of_point[64];
   int point_of_label[64];
   int point_re[64];
@@ -663,10 +672,12 @@ static void fit_sub_blocks(pen_bench_t *b, int which, const int *symbol, int slo
   int g = msl_channel_grid(b->tc->fmt), j, k;
   for (j = 0; j < b->p / MSL_SUB_LEN; j++) {
     double sr = 0, si = 0, xx = 0, yy = 0, hr, hi, error = 0;
+    long long decided = 0;
     for (k = j * MSL_SUB_LEN; k < (j + 1) * MSL_SUB_LEN; k++) {
       int pos = bidx * b->p + k, sent = b->tx_label[slot][pos][pol], point = b->point_of_label[sent];
       double xr = (double)g * b->point_re[point], xi = (double)g * b->point_im[point];
       if (!b->tx_payload[slot][pos]) continue;
+      decided += popcount(decide_label(b, symbol[2 * k], symbol[2 * k + 1]) ^ sent);
       sr += symbol[2 * k] * xr + symbol[2 * k + 1] * xi;
       si += symbol[2 * k + 1] * xr - symbol[2 * k] * xi;
       xx += xr * xr + xi * xi;
@@ -677,6 +688,27 @@ static void fit_sub_blocks(pen_bench_t *b, int which, const int *symbol, int slo
     error = yy - (sr * sr + si * si) / xx;
     b->fit_error[which] += error / (hr * hr + hi * hi);
     b->fit_signal[which] += xx;
+
+    /* Sort decision errors by the turn of their sub-block, past 45 degrees a slip and past 6 turned */
+    {
+      double turn = atan2(hi, hr);
+      if (which == 1) {
+        b->sub_errors += decided;
+        if (fabs(turn) > M_PI / 4) {
+          b->slip_blocks++;
+          b->slip_errors += decided;
+        } else if (fabs(turn) > M_PI / 30) {
+          b->turned_errors += decided;
+        }
+      }
+
+      /* Fold the turn into one quarter, so a slip adds no phase error */
+      turn -= (M_PI / 2) * floor(turn / (M_PI / 2) + 0.5);
+      if (which == 0) b->axis_turn += fabs(turn);
+      b->fit_gain[which] += sqrt(hr * hr + hi * hi);
+      b->fit_phase[which] += turn * turn;
+      b->fit_count[which]++;
+    }
   }
 }
 
@@ -807,6 +839,7 @@ static pen_bench_t *bench_new(const pen_case_t *tc) {
   cfg.awgn_on = 1;
   cfg.esn0_db = tc->acquire_esn0;
   cfg.format = tc->fmt;
+  if (tc->adc_gain > 0.0) cfg.adc_gain = tc->adc_gain;
   b->model = msl_rx_create(tc->p);
   b->channel = msl_channel_create(&cfg);
   if (!b->model || !b->channel) return NULL;
@@ -903,6 +936,11 @@ static int pen_run(const pen_case_t *tc) {
     b->bits = b->errors = b->ideal_errors = 0;
     memset(b->fit_error, 0, sizeof(b->fit_error));
     memset(b->fit_signal, 0, sizeof(b->fit_signal));
+    memset(b->fit_gain, 0, sizeof(b->fit_gain));
+    memset(b->fit_phase, 0, sizeof(b->fit_phase));
+    memset(b->fit_count, 0, sizeof(b->fit_count));
+    b->slip_blocks = b->slip_errors = b->turned_errors = b->sub_errors = 0;
+    b->axis_turn = 0.0;
     b->counting = 1;
     while (superframes < tc->max_superframes &&
            (superframes < tc->min_superframes || b->errors < tc->target_errors)) {
@@ -922,11 +960,18 @@ static int pen_run(const pen_case_t *tc) {
     }
     b->counting = 0;
     printf("point P=%d format=%s channel=%s ideal=%s esn0=%.2f bits=%lld errors=%lld "
-           "ideal_demap_errors=%lld superframes=%lld losses=%lld mer_eq=%.2f mer_frame=%.2f\n",
+           "ideal_demap_errors=%lld superframes=%lld losses=%lld mer_eq=%.2f mer_frame=%.2f "
+           "gain_eq=%.4f gain_frame=%.4f phase_rms=%.2f slip_blocks=%lld/%lld slip_errors=%lld "
+           "turned_errors=%lld sub_errors=%lld axis_turn=%.1f\n",
            tc->p, format_name[tc->fmt], tc->channel, ideal, tc->esn0[k], b->bits, b->errors,
            b->ideal_errors, superframes, losses,
            b->fit_error[0] > 0 ? 10 * log10(b->fit_signal[0] / b->fit_error[0]) : 99.0,
-           b->fit_error[1] > 0 ? 10 * log10(b->fit_signal[1] / b->fit_error[1]) : 99.0);
+           b->fit_error[1] > 0 ? 10 * log10(b->fit_signal[1] / b->fit_error[1]) : 99.0,
+           b->fit_count[0] ? b->fit_gain[0] / b->fit_count[0] : 0.0,
+           b->fit_count[1] ? b->fit_gain[1] / b->fit_count[1] : 0.0,
+           b->fit_count[1] ? sqrt(b->fit_phase[1] / b->fit_count[1]) * 180.0 / M_PI : 0.0, b->slip_blocks,
+           b->fit_count[1], b->slip_errors, b->turned_errors, b->sub_errors,
+           b->fit_count[0] ? b->axis_turn / b->fit_count[0] * 180.0 / M_PI : 0.0);
     if (b->bits == 0) fails++;
   }
   printf("  %.1f s of model time, %d APB errors\n", (double)(clock() - begin) / CLOCKS_PER_SEC,
@@ -1007,6 +1052,8 @@ static int pen_override(pen_case_t *tc, const char *text) {
   else if (!strcmp(name, "linewidth")) tc->linewidth_hz = number;
   else if (!strcmp(name, "skew")) {
     for (k = 0; k < 4; k++) tc->skew[k] = number * acceptance_skew[k];
+  } else if (!strcmp(name, "delay")) {
+    for (k = 0; k < 4; k++) tc->skew[k] += number;
   } else if (!strcmp(name, "seed")) tc->seed = (uint32_t)number;
   else if (!strcmp(name, "settle")) tc->settle_superframes = (int)number;
   else if (!strcmp(name, "step")) tc->step_superframes = (int)number;
@@ -1015,8 +1062,10 @@ static int pen_override(pen_case_t *tc, const char *text) {
   else if (!strcmp(name, "errors")) tc->target_errors = (long long)number;
   else if (!strcmp(name, "scale")) tc->llr_scale = (int)number;
   else if (!strcmp(name, "window")) tc->window_code = (int)number;
+  else if (!strcmp(name, "adc_gain")) tc->adc_gain = number;
   else if (!strcmp(name, "mu_dd")) settings.mu_dd = (uint32_t)number;
   else if (!strcmp(name, "kp")) cold_kp = (int)number;
+  else if (!strcmp(name, "track_kp")) track_kp = (int)number;
   else if (!strcmp(name, "ki")) settings.tim_ki = (uint32_t)number;
   else if (!strcmp(name, "kc")) settings.frq_kc = (uint32_t)number;
   else if (!strcmp(name, "fkp")) settings.frq_kp = (uint32_t)number;
