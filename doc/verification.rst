@@ -2108,18 +2108,25 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
      - pass
    * - large
      - 32QAM
-     - not rerun
-     - not rerun
+     - no lock
+     - no lock
      - -
      - -
-     - not run
+     - FAIL, unmeasured
    * - large
      - 64QAM
-     - not rerun
-     - not rerun
-     - -
-     - -
-     - not run
+     - 21.68
+     - 21.29
+     - 0.38
+     - 0.20 to 0.57
+     - FAIL
+   * - large
+     - 64QAM, channel seed 2000
+     - 21.47
+     - 21.45
+     - 0.03
+     - -0.20 to 0.26
+     - pass
    * - small
      - QPSK
      - 7.56
@@ -2129,11 +2136,11 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
      - pass
    * - small
      - 16QAM
-     - not rerun
-     - not rerun
-     - -
-     - -
-     - not run
+     - 14.48
+     - 14.48
+     - 0.00
+     - -0.18 to 0.18
+     - pass
    * - small
      - 32QAM
      - not reached (1.92e-2 at 21 dB)
@@ -2143,16 +2150,21 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
      - FAIL
 
 The table comes from the whole-chain step of ``make accuracy`` (``penalty.py
---mode accuracy``), run one curve at a time on the tree that holds the
-ring-selected coarse estimate, on a loaded machine. Three rows were not rerun
-for lack of processor time. In the small build at 32QAM neither chain gets
-below 1e-2 from 17 to 21 dB, while theory reaches 1e-2 at 17.75 dB, so the
-floor is shared by the floating-point twin. With the equalizer replaced by
-its floating-point stand-in, the LLR-sign errors at 21 dB fell from 2,259 to
-1,684 in 117,800 bits (1,504 with every stage ideal), and with the carrier
-recovery replaced they stayed at 2,241. Each point holds two superframes and
-the errors come in bursts, so this points at the equalizer without settling
-it.
+--mode accuracy``) on a loaded machine. The large-build 32QAM and 64QAM rows
+and the small-build 16QAM row were run on the tree whose RTL is that of the
+last complete ``make regress`` (``penalty.py --mode accuracy --builds large
+--formats 32QAM 64QAM`` and ``--builds small --formats 16QAM``), the other
+rows on the tree that holds the ring-selected coarse estimate. In the large
+build at 32QAM neither chain gave a valid LLR within 3,000,000 symbols from
+the cold start at 21 dB. With the cold start at 25 dB (``--acquire 25``) the
+fixed-point chain locked after 2,450,560 symbols and its twin did not, so
+that row has no figure. Large-build 64QAM is 0.38 dB from its twin with the
+default channel draw and 0.03 dB with channel seed 2000 (``--seed 2000``).
+Both curves are flat near 1e-2, so the crossing moves with the draw. In the
+small build at 32QAM neither chain gets below 1e-2 from 17 to 21 dB, while
+theory reaches 1e-2 at 17.75 dB, so the floor is shared by the
+floating-point twin and comes from the phase estimate (see Present design
+below).
 
 Implementation penalty
 ----------------------
@@ -2626,6 +2638,61 @@ ring-selected coarse estimate, without the frequency genie. It locks and is
 level off. These figures are 0.3 to 1.0 dB worse than with the carrier offset
 given by the genie. The causes of both floors are in Known failures in
 detail.
+
+The 32QAM loss comes from the phase estimate of the carrier recovery, in
+both builds and in the floating-point twin alike. The three-bit lift of the
+inner ring multiplies its fourth power by 4,096, so on a clean channel the
+inner ring gives 96% of the window sum. The estimate of an A = 96 window
+therefore rests on about 12 symbols per polarization, each about 10 dB below
+the mean symbol energy. The penalty harness prints the rms phase error of
+each sub-block at the frame output. It is 4.3 to 4.5 degrees at 22 dB, 4.8
+to 5.9 degrees at 20 dB and 8.6 to 9.8 degrees at 18 dB, with no slip, and 75
+to 85% of the bit errors fall in sub-blocks turned by more than 6 degrees. At
+20 dB in the small build the whole floating-point twin gives 5.58 degrees and
+the floating-point carrier recovery alone 5.93 degrees. A two-bit lift gives
+3.46 dB (large) and 4.22 dB (small) at 1e-2 and brings back the clean-channel
+floor, so no lift within the specification removes the loss.
+
+The differences between the builds were checked one at a time. The CPR input
+scaling and L of 32QAM are the same in both builds (the large-build input is
+twice the small-build one and the shift compensates). The decision-directed
+update holds the equalizer output at 0.97 to 0.99 of the grid in steady
+state in both builds, so the 15 to 25% shortfall seen during the
+radius-directed step does not last, and it moves the inner-ring test by
+about 1.5%. The small build's decision-directed step (6, 7 or 8) changed the
+errors by less than 5%, and 100 kHz of phase noise in place of 200 kHz gave
+5.70 against 5.79 degrees. With 8 superframes per point the frequency unit
+costs +0.24 dB (large) and -0.22 dB (small) against the genie, within the
+spread of the runs. The small build has an equalizer-output MER about 0.8 dB
+below the large build's on AWGN at 35 dB (28.4 against 29.3 dB, and 28.7
+against 29.5 dB with every stage replaced by its twin), which QPSK and 16QAM
+show too. No single floating-point stage, ADC gain, timing gain or common
+delay removed it, and the 11 against 15 taps and the per-block update have
+not been isolated.
+
+The 32QAM points above 1e-2 stop at 2 superframes, and with so few the
+penalty moves by more than 1 dB between draws, because the errors follow the
+wandering carrier phase. The table below scores every point over 8
+superframes (harness runs with ``acquire=25 min=8 max=8`` at 22 to 18 dB).
+
+.. list-table:: 32QAM penalty in dB at BER 1e-2, 8 superframes per point, ``phase`` channel
+   :header-rows: 1
+
+   * - Stand-ins
+     - Large
+     - Small
+   * - none
+     - 3.70
+     - 3.85
+   * - frequency genie
+     - 3.46
+     - 4.07
+   * - frequency genie and one decision-directed pass (``cprdd``)
+     - 1.55
+     - 2.15
+   * - frequency genie and two passes (``cprdd2``)
+     - 1.03
+     - 1.74
 
 Acquisition
 -----------
