@@ -123,6 +123,7 @@ synthesized but has no timing result.
 Large build
 ^^^^^^^^^^^
 
+
 .. list-table::
    :header-rows: 1
 
@@ -269,17 +270,17 @@ Large build
    * - msl_eq_tap_bank
      - 1
      - 1
-     - 168057
-     - 21436.6
-     - 168057
-     - -393.1
+     - 184032
+     - 23976.9
+     - 184032
+     - 11.7
    * - msl_equalizer
      - 1
      - 1
-     - 16720
-     - 2492.5
-     - 16720
-     - -645.7
+     - 16701
+     - 2493.6
+     - 16701
+     - 50.0
    * - msl_farrow_tap
      - 2
      - 2048
@@ -325,9 +326,9 @@ Large build
    * - msl_freq
      - 1
      - 1
-     - 26407
-     - 3890.4
-     - 26407
+     - 31484
+     - 4772.5
+     - 31484
      - 263.0
    * - msl_freq_lane
      - 1
@@ -344,12 +345,12 @@ Large build
      - 157428
      - 290.6
    * - msl_freq_quartic
-     - 1
+     - 2
      - 40
-     - 4440
-     - 581.7
-     - 177600
-     - 409.6
+     - 4482 to 5605
+     - 594.5 to 709.6
+     - 215216
+     - -68.6
    * - msl_ing_gs
      - 1
      - 2
@@ -440,9 +441,10 @@ Large build
      - 12
      - 4.0
      - 12
-     - -709.0
+     - 220.8
 
-Instance-weighted total: 82306824 standard cells, 11.095 mm2 of standard-cell area, 0.018 mm2 of macros (134 fakeregfile_32x46, 29 fakeregfile_64x64).
+
+Instance-weighted total: 82365473 standard cells, 11.102 mm2 of standard-cell area, 0.018 mm2 of macros (134 fakeregfile_32x46, 29 fakeregfile_64x64).
 
 One FFT core (LOG2N=9, SHIFT_MASK=511), 2 in the build:
 
@@ -465,6 +467,7 @@ One FFT core (LOG2N=9, SHIFT_MASK=511), 2 in the build:
      - 5057937
      - 764528
 
+
 One FFT core (LOG2N=9, SHIFT_MASK=0), 2 in the build:
 
 .. list-table::
@@ -486,6 +489,7 @@ One FFT core (LOG2N=9, SHIFT_MASK=0), 2 in the build:
      - 4919987
      - 749600
 
+
 .. list-table::
    :header-rows: 1
 
@@ -493,18 +497,11 @@ One FFT core (LOG2N=9, SHIFT_MASK=0), 2 in the build:
      - Startpoint
      - Endpoint
      - Slack (ps)
-   * - msl_eq_tap_bank
-     - gain[0] (input port clocked by clk)
-     - _329335_ (rising edge-triggered flip-flop clocked by clk)
-     - -393.1
-   * - msl_equalizer
-     - reg_stg_cfg[1] (input port clocked by clk)
-     - u_tap_bank (rising edge-triggered flip-flop clocked by clk)
-     - -645.7
-   * - msl_top
-     - u_ctrl (rising edge-triggered flip-flop clocked by clk)
-     - u_equalizer (rising edge-triggered flip-flop clocked by clk)
-     - -709.0
+   * - msl_freq_quartic
+     - shift_s3[2]
+     - quad_re[0]
+     - -68.6
+
 
 Modules with a path from an input straight to an output:
 
@@ -516,6 +513,7 @@ Modules with a path from an input straight to an output:
 
 Small build
 ^^^^^^^^^^^
+
 
 .. list-table::
    :header-rows: 1
@@ -663,17 +661,17 @@ Small build
    * - msl_eq_tap_bank
      - 1
      - 1
-     - 123072
-     - 15712.8
-     - 123072
-     - -270.5
+     - 134398
+     - 17561.7
+     - 134398
+     - -14.5
    * - msl_equalizer
      - 1
      - 1
-     - 16346
-     - 2422.7
-     - 16346
-     - -502.0
+     - 16390
+     - 2424.2
+     - 16390
+     - 72.1
    * - msl_farrow_tap
      - 2
      - 1024
@@ -719,9 +717,9 @@ Small build
    * - msl_freq
      - 1
      - 1
-     - 16930
-     - 2642.6
-     - 16930
+     - 21857
+     - 3518.9
+     - 21857
      - 263.0
    * - msl_freq_lane
      - 1
@@ -738,12 +736,12 @@ Small build
      - 139936
      - 290.6
    * - msl_freq_quartic
-     - 1
+     - 2
      - 36
-     - 4440
-     - 581.7
-     - 159840
-     - 409.6
+     - 4482 to 5605
+     - 594.5 to 709.6
+     - 197288
+     - -68.6
    * - msl_ing_gs
      - 1
      - 2
@@ -834,9 +832,10 @@ Small build
      - 12
      - 4.0
      - 12
-     - -562.1
+     - 207.1
 
-Instance-weighted total: 32230171 standard cells, 4.460 mm2 of standard-cell area, 0.012 mm2 of macros (79 fakeregfile_32x46, 26 fakeregfile_64x64).
+
+Instance-weighted total: 32283916 standard cells, 4.467 mm2 of standard-cell area, 0.012 mm2 of macros (79 fakeregfile_32x46, 26 fakeregfile_64x64).
 
 One FFT core (LOG2N=8, SHIFT_MASK=255), 2 in the build:
 
@@ -859,6 +858,7 @@ One FFT core (LOG2N=8, SHIFT_MASK=255), 2 in the build:
      - 2153116
      - 326835
 
+
 One FFT core (LOG2N=8, SHIFT_MASK=0), 2 in the build:
 
 .. list-table::
@@ -880,6 +880,7 @@ One FFT core (LOG2N=8, SHIFT_MASK=0), 2 in the build:
      - 2092865
      - 320297
 
+
 .. list-table::
    :header-rows: 1
 
@@ -888,17 +889,14 @@ One FFT core (LOG2N=8, SHIFT_MASK=0), 2 in the build:
      - Endpoint
      - Slack (ps)
    * - msl_eq_tap_bank
-     - swap (input port clocked by clk)
-     - _241113_ (rising edge-triggered flip-flop clocked by clk)
-     - -270.5
-   * - msl_equalizer
-     - reg_stg_cfg[1] (input port clocked by clk)
-     - u_tap_bank (rising edge-triggered flip-flop clocked by clk)
-     - -502.0
-   * - msl_top
-     - u_ctrl (rising edge-triggered flip-flop clocked by clk)
-     - u_equalizer (rising edge-triggered flip-flop clocked by clk)
-     - -562.1
+     - gain[1] (D)
+     - _261562_ (rising edge-triggered flip-flop clocked by clk)
+     - -14.5
+   * - msl_freq_quartic
+     - shift_s3[2]
+     - quad_re[0]
+     - -68.6
+
 
 Modules with a path from an input straight to an output:
 
@@ -908,19 +906,19 @@ Modules with a path from an input straight to an output:
 - msl_monitor: 174.1 ps
 - msl_cpr_ctrl: 210.7 ps
 
-Wall time of the run: 6414 s with 2 jobs, 10726 processor seconds in 300 tool runs, largest tool run 3.03 GB.
 
-The tables come from one run of ``make synth`` on the tree before the
-equalizer tap bank change below, the ring windows of the coarse frequency
-estimate and the gate-level flow.
+Wall time of the run: 3477 s with 2 jobs, 5522 processor seconds in 306 tool runs, largest tool run 3.06 GB.
+
+The tables come from one run of ``make synth`` of both builds on the tree
+whose RTL is that of the last complete ``make regress``, with the tap-bank
+change and the ring windows of the coarse frequency estimate.
 
 Failing paths
 ~~~~~~~~~~~~~
 
-The run above found three modules per build that miss 2.083 ns at the slow
-corner, with 15 failing paths in each build. All of them are on the tap
-rescale of the equalizer, which broadcast the format gain to every tap and
-multiplied in the same cycle.
+The run above has every unique module of both builds synthesized and timed.
+Two modules miss 2.083 ns at the slow corner, with 5 failing paths in the
+large build and 7 in the small build.
 
 .. list-table::
    :header-rows: 1
@@ -929,40 +927,20 @@ multiplied in the same cycle.
      - Module
      - Path
      - Slack (ps)
-   * - Large
-     - ``msl_eq_tap_bank``
-     - input ``gain`` through a fanout tree of about 700 ps, the swap mux, a 16x16 multiply and the saturation to the tap accumulator
-     - -393.1
+   * - Both
+     - ``msl_freq_quartic`` with ring windows
+     - ``shift_s3`` through the rounding constant ``1 <<< (shift_s3 - 1)``, the 34-bit rounding add, the shift and the clamp to ``quad_re``
+     - -68.6
    * - Small
      - ``msl_eq_tap_bank``
-     - input ``swap``, the same path
-     - -270.5
-   * - Large
-     - ``msl_equalizer``
-     - input ``reg_stg_cfg`` through the gain lookup to the tap bank's ``gain``
-     - -645.7
-   * - Small
-     - ``msl_equalizer``
-     - the same
-     - -502.0
-   * - Large
-     - ``msl_top``
-     - ``u_ctrl`` staging register to the equalizer's gain lookup and tap bank
-     - -709.0
-   * - Small
-     - ``msl_top``
-     - the same
-     - -562.1
+     - the per-word gain copy through the 16x16 tap rescale multiply and the saturation to the tap register
+     - -14.5
 
-The tap bank has since been changed (last row of the table below), so its
-``gain`` and limit inputs now end in registers in every word, with 1,868.9 ps
-of slack at those ports in the large build. The ``msl_equalizer`` and
-``msl_top`` paths end at those ports, but neither module nor the small tap
-bank has been timed again. The clock is not relaxed for any path. The
-following paths of earlier runs are fixed. The ``msl_eq_tap_bank`` figure
-(184,032 cells, against 168,057 before) comes from the flow's own synthesis
-and timing functions run on that module alone, not from a whole `make
-synth`.
+The equalizer and ``msl_top`` paths of earlier runs, which ended at the
+``gain`` and limit ports of the tap bank, now meet the clock (``msl_equalizer``
+50.0 ps large, ``msl_top`` 220.8 ps large and 207.1 ps small). The large tap
+bank has 11.7 ps. The clock is not relaxed for any path. The following paths
+of earlier runs are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -1058,22 +1036,15 @@ Every unique module of both builds was synthesized and timed.
 Run time
 ~~~~~~~~
 
-One ``make synth`` of both builds from an empty build folder, with 2 tool runs
-at a time and 5 GB each, took 6,414 s (1 h 47 min) of wall time on a machine
-at a load of 16 to 22 on 8 cores. It used 10,726 processor seconds in 300
-Yosys, OpenROAD and OpenSTA runs, and the largest run (Yosys elaborating the
-large ``msl_top``) took 3.03 GB. A ``--reuse`` run of one build after a run of
-both synthesizes the butterfly batches again, because they are grouped
+The ``make synth`` of the tables above, from an empty build folder with 2
+tool runs at a time and 5 GB each, took 3,477 s (58 min) of wall time on a
+machine at a load of 22 to 43 on 8 cores. It used 5,522 processor seconds in
+306 Yosys, OpenROAD and OpenSTA runs, and the largest run (Yosys elaborating
+the large ``msl_top``) took 3.06 GB. An earlier run of both builds, on the
+tree before the tap-bank change, took 6,414 s and 10,726 processor seconds.
+Where the difference comes from was not looked into. A ``--reuse`` run of one build after a run
+of both synthesizes the butterfly batches again, because they are grouped
 differently. On the small build that took 1,112 s.
-
-That run is on the tree before the tap-bank change. A ``make synth`` of the
-current tree was started but had finished only its elaboration and ten
-butterfly batches (no failing path, worst 449.0 ps) when it was stopped for
-time, on a machine whose cores went to the regression. At a load of 17 to 28
-the elaboration of the large ``msl_top`` took 1,496 s of wall time for 29
-processor seconds (3.06 GB). An earlier attempt lost one butterfly synthesis
-and one timing run to the wall-clock limits of that time, which is why the
-limits now count processor seconds.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
