@@ -3,7 +3,7 @@
 module msl_fft_bfly_sva #(
     parameter int SHIFT = 1,
     parameter int W_ACC = 34,
-    parameter int DROP = 15
+    parameter int DROP  = 15
 ) (
     input logic clk,
     input logic [W_ACC-1:0] sum_re,
@@ -15,23 +15,32 @@ module msl_fft_bfly_sva #(
   localparam int W_DATA = 16;
   localparam int SETTLE = 64;
 
-  int unsigned cycles = 0;
-
   function automatic bit fits(input logic [W_ACC-1:0] value);
     logic [W_ACC-DROP-W_DATA:0] upper = value[W_ACC-1:DROP+W_DATA-1];
     return (&upper) || !(|upper);
   endfunction
 
-  // Wait for the random start state to leave the pipeline
-  always_ff @(posedge clk) if (cycles < SETTLE) cycles <= cycles + 1;
-
   // Halving stages never saturate: the forward input is bounded and the
   // only halving stage of the inverse has unit twiddles
   generate
     if (SHIFT == 1) begin : g_halving
+      int unsigned cycles = 0;
+      logic sums_fit;
+      logic diffs_fit;
+      logic in_range  /*verilator public_flat_rd*/;
+
+      // Wait for the random start state to leave the pipeline
+      always_ff @(posedge clk) if (cycles < SETTLE) cycles <= cycles + 1;
+
+      // Fold the four results into one public bit. Verilator otherwise puts the
+      // sums back into the property and samples all 136 bits of every butterfly
+      // each cycle, a large share of a full-width run.
+      assign sums_fit  = fits(sum_re) && fits(sum_im);
+      assign diffs_fit = fits(diff_re) && fits(diff_im);
+      assign in_range  = cycles < SETTLE || (sums_fit && diffs_fit);
+
       a_no_saturation :
-      assert property (@(posedge clk)
-        cycles >= SETTLE |-> fits(sum_re) && fits(sum_im) && fits(diff_re) && fits(diff_im));
+      assert property (@(posedge clk) in_range);
     end
   endgenerate
 

@@ -64,6 +64,8 @@ module msl_freq_quartic (
   reg signed [2*W_Q-1:0] sq_re_im_s3;
   reg keep_s3;
   reg [W_FRQ_SHIFT-1:0] shift_s3;
+  reg signed [33:0] round_re_s3;
+  reg signed [33:0] round_im_s3;
   reg ring_keep;
   reg [W_FRQ_SHIFT-1:0] ring_shift;
   wire signed [2*W_SYM:0] square_re;
@@ -72,8 +74,6 @@ module msl_freq_quartic (
   wire signed [33:0] square_im_wide;
   wire signed [33:0] quad_re_full;
   wire signed [33:0] quad_im_full;
-  wire signed [33:0] round_re;
-  wire signed [33:0] round_im;
   wire signed [33:0] quad_re_scaled;
   wire signed [33:0] quad_im_scaled;
 
@@ -139,16 +139,21 @@ module msl_freq_quartic (
     shift_s3    <= ring_shift;
   end
 
-  assign quad_re_wide = sq_re_re_s3 - sq_im_im_s3;
+  // Register the rounding constants with the shift to keep their decode out of
+  // the rounding add
+  always @(posedge clk) begin
+    round_re_s3 <= 34'sd1 <<< (ring_shift - 4'd1);
+    round_im_s3 <= 34'sd1 <<< (ring_shift - 4'd2);
+  end
 
-  assign quad_re_full = {quad_re_wide[2*W_Q], quad_re_wide};
-  assign quad_im_full = {{2{sq_re_im_s3[2*W_Q-1]}}, sq_re_im_s3};
+  assign quad_re_wide   = sq_re_re_s3 - sq_im_im_s3;
+
+  assign quad_re_full   = {quad_re_wide[2*W_Q], quad_re_wide};
+  assign quad_im_full   = {{2{sq_re_im_s3[2*W_Q-1]}}, sq_re_im_s3};
 
   // Round half up at the shift of the ring
-  assign round_re = 34'sd1 <<< (shift_s3 - 4'd1);
-  assign round_im = 34'sd1 <<< (shift_s3 - 4'd2);
-  assign quad_re_scaled = (quad_re_full + round_re) >>> shift_s3;
-  assign quad_im_scaled = (quad_im_full + round_im) >>> (shift_s3 - 4'd1);
+  assign quad_re_scaled = (quad_re_full + round_re_s3) >>> shift_s3;
+  assign quad_im_scaled = (quad_im_full + round_im_s3) >>> (shift_s3 - 4'd1);
 
   always @(posedge clk) begin
     quad_re <= keep_s3 ? clamp(quad_re_scaled) : {W_Q{1'b0}};
