@@ -1010,23 +1010,26 @@ of earlier runs are fixed.
      - -393.1
      - Each word of the bank registers its own copy of the format gain and of its saturation limits, and the row swap follows the multiply, so the gain broadcast, the swap select and the overflow test leave the multiply cycle. A bound assertion checks that the gain and limits are stable in the cycle before every rescale.
      - 11.7
+   * - Both
+     - ``msl_freq_quartic`` with ring windows
+     - -68.6
+     - The rounding constants are registered with the ring shift one stage ahead of the rounding add (timed with ``--top msl_freq``).
+     - 217.7
 
 The worst constant butterfly has 449.0 ps of slack in the large build and
 470.7 ps in the small build. ``msl_cdc_ted`` now receives only the roll-off
 bins that it reads (98 bins per polarization large, 74 small) and is timed
 (163.9 ps large, 141.8 ps small).
 
-The frequency unit with its ring windows was timed alone on the current
-tree (``--top msl_freq``). In the small build ``msl_freq_quartic`` with ring
-windows (``RINGS`` 1, 5,605 cells) misses by 68.6 ps on five paths from
-``shift_s3`` through the rounding constant ``1 <<< (shift_s3 - 1)``, the
-34-bit rounding add, the shift and the clamp to ``quad_re``. The paths from
-the square registers through the same add have 86.0 ps. The other frequency
-modules meet the clock (``msl_freq_pair`` 290.6 ps, the quartic without
-rings 296.2 ps, ``msl_cordic`` 944.5 ps). Computing the rounding constants
-from the ring shift one stage earlier would close the path without a change
-of latency, and this has not been done yet. These slacks are before
-placement and without wire parasitics.
+The frequency unit with its ring windows was timed alone on the present tree
+(``python3 syn/run_synth.py --top msl_freq``) after the ring quartic was
+changed to register its two rounding constants with the ring shift, one stage
+ahead of the rounding add, with no change of function or latency. The ring
+quartic now has 217.7 ps of slack in both builds (5,537 cells, 715.2 um2,
+against 5,605 cells, 709.6 um2 and -68.6 ps before), the quartic without
+rings 342.9 ps and ``msl_freq`` 263.0 ps. The timing runs took 109 s (small)
+and 141 s (large) of wall time. These slacks are before placement and without
+wire parasitics.
 
 Modules without a result
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -3198,8 +3198,14 @@ Simulation build took 10,808 processor seconds and 1 h 37 min on 2 cores
 against 11,000 and 100 minutes, and it was measured before the commit-chain
 proof (about 35 processor seconds) joined. No 8-core run of the present tree
 was made, so its 8-core wall time is not known. The FFT butterfly checker
-samples 136 bits of every butterfly in each cycle, which is about 19% of a
-large run, and asserting one combined bit would leave more room.
+now asserts one folded range bit per butterfly, marked public so that
+Verilator does not put the 136 bits back into the property. That cut
+``cdc_large`` from 18.96 to 14.64 processor seconds (mean of three runs each)
+and ``fft_large`` from 1.17 to 0.81, and the checker still fails ``fft_p32``
+on a copy of the butterfly that drops one bit too few. Mutants m21 and m30
+(sign errors in the twiddle product) are killed by the comparison with the
+model and not by this checker, because they do not overflow a halving
+stage.
 
 ``make coverage`` has not been run over the whole CI tier. The six unit runs
 of Coverage give 97.4% of the 588 lines and 94.5% of the 238 branches in the

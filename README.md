@@ -167,7 +167,6 @@ or `make regress` and fail neither. Each is measured in
 - The CI run fits its budget by only 192 s, measured before the commit-chain proof (about 35 s) joined, and no 8-core run of the present tree was made, so its 8-core time is not known.
 - `make coverage` has not run over the CI tier, because it would add about 4,500 processor seconds, so the 90% target and the cover points are not shown.
 - `make synth` of the present tree has not finished, because the run was stopped for machine time, so `msl_equalizer`, `msl_top` and the small tap bank are not retimed.
-- `msl_freq_quartic` misses 480 MHz by 68.6 ps in the small build, because its rounding constant is formed from `shift_s3` in the cycle of the 34-bit add.
 - A constant-twiddle butterfly's slack moves by up to about 130 ps, because it depends on which 32 butterflies are synthesized with it.
 - The synthesis flow cannot time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, because it models each lane by hand.
 - `make pnr` has no passing layout for 35 of its 44 lines, because `regs_apb` hit the hold-buffer limit, `seq_small` stopped in routing and the rest were not finished.
