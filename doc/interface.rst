@@ -309,14 +309,28 @@ keeps its group delay at the measured offset equal to that of the old bank,
 as described in ``doc/units/cdc.rst``. Without it the timing steps by several
 symbols at the boundary.
 
-A bank change keeps the reconfiguration target only when it moves at most one
-sample of impulse-response length (a change of theta of at most pi in the
-bank formula of ``doc/units/cdc.rst``) between the equalizer and the bank.
-The equalizer still compensates the dispersion that the new bank takes over,
-so the blocks after the boundary see it twice until the decision-directed
-update has removed it, which takes about one superframe. A larger step of the
-update makes that superframe worse, not better. To move more, split the move
-into commits of at most one sample each, at least two superframes apart.
+A bank change may move at most half a sample of residual dispersion from the
+equalizer into the bank. In the formula of the chromatic dispersion
+compensation specification (section "Computing a bank") this means that theta
+of the new bank differs from theta of the old bank by at most pi/2. The
+equalizer still compensates the dispersion that the new bank takes over, so
+the blocks after the boundary see it twice until the decision-directed update
+has unlearned it. The first error that sees the new bank reaches the taps one
+update loop after the boundary, which is 53 blocks in the large build, 54 in
+the small build and 56 at P = 32. In the large build that span covers 83% of
+the 8,192 symbols over which the reconfiguration target is judged, against
+42% in the small build and 22% at P = 32. The extra errors grow faster than
+the moved dispersion, and a move of one sample already reaches the target in
+the large build, while half a sample stays inside it in every build.
+
+To move more than half a sample, split the move into steps of at most half a
+sample and commit each step with its own bank. The equalizer can need the two
+superframes after the one that starts at the boundary to unlearn a step, so
+the superframes that you name for two steps must be at least three apart. A
+larger decision-directed step (a smaller ``CFG_EQ.MU_DD`` code) shortens the
+unlearning where the update loop is a small part of the superframe, as at
+P = 32. It does not help in the large build, where the loop delay and not the
+step sets the time, and it does not replace the split.
 
 Resets
 ------

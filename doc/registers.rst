@@ -533,6 +533,10 @@ address does not move, when:
 Before ``START`` you can therefore fill both banks. Once the receiver runs,
 only the inactive bank is writable.
 
+The dispersion that a new bank takes over from the equalizer is limited for
+each commit, and a larger move is split over several commits, as the
+interface specification describes (section "Settings and commit").
+
 ``EQ_TAP_DATA`` returns the snapshot taken by the last ``CMD.EQ_SNAP``. The
 taps keep adapting while you read, but the snapshot changes only on the next
 ``EQ_SNAP``, so every tap you read belongs to one instant. Write

@@ -447,6 +447,11 @@ delay at f0 is then unchanged and the timing loop sees no step. The value d' is
 usually not an integer, and the linear phase must use nu(k) as defined above
 (not k/N), to avoid a phase step at bin N/2.
 
+A move of dispersion larger than one bank change allows is made in steps, as
+the interface specification describes (section "Settings and commit"). Each
+step is a bank change of its own, so compute its d' from the bank it
+replaces and from the offset measured before you write it.
+
 Verification
 ------------
 

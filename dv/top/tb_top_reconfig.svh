@@ -292,6 +292,14 @@ task automatic judge_change(input string kind, input int old_format, input int n
                    kind, ratio, after_errors, after_bits, ber_steady, steady_bits);
   ratio_lines.push_back(line);
   $display("[%0d] %s change: BER ratio %.3f, limit %.1f", cycle, kind, ratio, RECONFIG_RATIO_LIMIT);
+
+  // Report the superframes left out before steady state
+  for (int k = 1; k <= RECONFIG_SETTLE; k++) begin
+    longint settle_bits, settle_errors;
+    window(boundary + k, 1, settle_bits, settle_errors);
+    $display("[%0d] %s change: BER ratio %.3f in output superframe %0d after the boundary", cycle,
+             kind, ber_of(settle_errors, settle_bits) / ber_steady, k);
+  end
   if (ratio > RECONFIG_RATIO_LIMIT)
     reconfig_fail($sformatf("%s change: BER ratio %.3f above %.1f", kind, ratio,
                             RECONFIG_RATIO_LIMIT));
@@ -532,8 +540,8 @@ task automatic run_reconfig();
   cd_channel = cd_for_span(S / 2.0);
   cd_bank = cd_for_span(S / 2.0 + residual);
   delay = S / 2.0;
-  $display("[%0d] %s, Es/N0 %.1f dB, offset %.3f GHz, dispersion %.1f ps/nm, bank 0 for %.1f ps/nm, changes %s",
-           cycle, name, esn0_db, cfo_hz / 1.0e9, cd_channel, cd_bank, changes);
+  $display("[%0d] %s, Es/N0 %.1f dB, offset %.3f GHz, dispersion %.1f ps/nm, bank 0 for %.1f ps/nm (residual %.3f samples), changes %s",
+           cycle, name, esn0_db, cfo_hz / 1.0e9, cd_channel, cd_bank, residual, changes);
 
   // Set up the acceptance channel with offset and dispersion
   acceptance_channel(channel, start_format, esn0_db);
