@@ -3087,18 +3087,84 @@ A swap without a move gives 0.965, so the swap itself is hitless, and neither
 the tap phase pin nor the frequency loop takes part.
 
 In the chained model a move of half a sample gives 1.046 at P = 32 and 1.112
-at P = 128, so the specification should limit a bank change to half a sample
-and split a larger move. That change and its top-level tests are not made
-yet. A larger decision-directed step helps at P = 32 (1.140 at step 7
-against 1.237 at step 8) but not in the large build (1.510). The sentence of
-``doc/interface.rst`` that a larger step makes the superframe worse is
-therefore wrong at P = 32.
+at P = 128, so the specification now limits a bank change to half a sample
+and tells you to split a larger move into steps, one commit each, at least
+three superframes apart. A larger decision-directed step helps at P = 32
+(1.140 at step 7 against 1.237 at step 8) but not in the large build (1.510).
+The one-, two- and four-sample cases stay in the suite and are listed as
+moves beyond that limit (2.410 for two samples in
+``top_reconfig_residual2_p32`` and 10.773 for four in
+``top_reconfig_residual4_p32``). ``top_reconfig_large`` (1.509) and
+``top_reconfig_minus_small`` (1.504) were rerun on the present tree with the
+same ratios.
 
-A move of more than one sample misses the limit by far, with a BER ratio of
-2.410 for two samples (``top_reconfig_residual2_p32``) and 10.773 for four
-(``top_reconfig_residual4_p32``). These were 1.669 and 4.317 on an earlier
-tree. The specification limits a bank change to one sample and tells you to
-split a larger move.
+The half-sample cases run the same flow with ``+residual=0.5``. Each line
+gives the ratio of the superframe after the boundary and, where printed, of
+the second and third superframes after it.
+
+.. list-table:: Bank change of half a sample (limit 1.5)
+   :header-rows: 1
+
+   * - Test
+     - Offset
+     - Ratio
+     - Second, third
+     - Result
+   * - ``top_reconfig_half_p32``
+     - 0
+     - 1.262
+     - 1.004, 1.117
+     - PASS
+   * - ``top_reconfig_half_edge_plus_p32``
+     - +1.25 GHz
+     - 1.129
+     -
+     - PASS
+   * - ``top_reconfig_half_edge_minus_p32``
+     - -1.25 GHz
+     - 1.024
+     -
+     - PASS
+   * - ``top_reconfig_half_plus_p32``, ``top_reconfig_half_minus_p32``
+     - +/-2.5 GHz
+     - no lock
+     -
+     - FAIL, listed (0.163 turn per symbol at P = 32, beyond the 0.125 that the frequency unit resolves)
+   * - ``top_reconfig_half_small``
+     - 0
+     - 1.182
+     - 1.143, 1.101
+     - PASS
+   * - ``top_reconfig_half_plus_small``
+     - +2.5 GHz
+     - 0.979
+     -
+     - PASS
+   * - ``top_reconfig_half_minus_small``
+     - -2.5 GHz
+     - 0.981
+     -
+     - PASS
+   * - ``top_reconfig_half_large``
+     - 0
+     - 1.117
+     - 1.085, 1.044
+     - PASS
+   * - ``top_reconfig_half_plus_large``
+     - +2.5 GHz
+     - 1.036
+     -
+     - PASS
+   * - ``top_reconfig_half_minus_large``
+     - -2.5 GHz
+     - 1.093
+     -
+     - PASS
+
+``top_reconfig_half_p32`` runs in ``make test`` (46 processor seconds), the
+others in ``make regress``. The +/-2.5 GHz cases also carry the format
+change and the saturation burst across the bank swap. A large run takes 250
+to 280 processor seconds and a P = 32 or small run 40 to 90.
 
 Receiver model accuracy
 ^^^^^^^^^^^^^^^^^^^^^^^
