@@ -623,7 +623,7 @@ shows what the units load at the next commit.
      - 4:0, 12:8, 20:16
      - ``KC``, ``KP``, ``KI``
      - Frequency loop averaging, pull-in gain and hold gain, reset to 6, 1
-       and 3
+       and 3. ``KI`` also sets the drift gain 2^-(2 KI + 2).
    * - 0x124
      - ``CFG_DMP_SCALE``
      - 5:0, 13:8, 21:16, 29:24

@@ -262,15 +262,61 @@ the mode in force, mode(c), is the one used. In cycle c:
 
 The CORDIC result ψ (below) of a sum passed in cycle c is ready in cycle
 c + 16 and is used only if mode(c + 16) equals the mode passed with the sum.
-Then, in cycle c + 16:
 
-* COARSE: F and the integral word Fi are both set to 16ψ.
-* TRACK: with r = ψ >> 1, Fi becomes sat(Fi + (r >> KP)) for the first 8
-  results taken since TRACK was entered, and sat(Fi + (clip(r) >> KI)) after
-  them.
+A COARSE result sets F and the integral word Fi both to 16ψ in cycle c + 16,
+and clears the drift word D.
+
+A TRACK result is turned into two steps in cycle c + 16 and added to the loop
+in cycle c + 17. The extra cycle keeps the clip and the shifts out of the
+cycle that adds three terms. With r = ψ >> 1 and n the number of TRACK results
+taken before this one since TRACK was entered:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Step
+     - Pull-in (n < 8)
+     - Hold (n ≥ 8)
+   * - Frequency step s
+     - r >> KP
+     - clip(r) >> KI
+   * - Drift step d
+     - 0
+     - (clip(r) · 2^8) >> min(2 KI + 2, 31)
+
+In cycle c + 17, if mode(c + 17) is TRACK, the loop is updated as
+
+  Fi ← sat(Fi + s + (D >> 8)), D ← sat_20(D + d)
+
+where the old value of D is used on the right. Otherwise the steps are
+dropped. The count of results n is a 4-bit count that saturates at 8 and is
+cleared in every cycle in which mode(c) is not TRACK. It advances in cycle
+c + 16, so a result taken in the cycle after the eighth already uses the hold
+row.
+
+D is a 20-bit signed word in units of 2^-8 of F per update, so it holds up to
+2,048 units per update. It learns the drift of the carrier and adds it to Fi
+at every update, which leaves no steady lag behind a linear drift. During
+the pull-in D is applied but not learnt, so a drift learnt before a HOLD is
+still followed when TRACK is entered again. Only a COARSE result and reset
+clear it.
+
+The drift gain 2^-(2 KI + 2) is tied to KI rather than given its own field.
+With a proportional gain g = 2^-KI and a drift gain g²/4 the loop stays
+critically damped (ζ = 1 in the continuous approximation) for every KI, so
+one gain trades noise against speed as before and a change of KI needs no
+second setting.
+
+In every cycle c in which mode(c) is TRACK, F is registered as the value Fi
+holds in that cycle, so F follows Fi one cycle later. Here sat clamps to the
+range -2^21 to 2^21 - 1 (a quarter of the 24-bit range, which is 0.125 turn
+per symbol). In HOLD, F, Fi and D keep their values. ``frq_est`` shows F.
 
 The clip limits r to the range -B to B - 1, where the bound B depends on the
-format (``FMT``) as shown below.
+format (``FMT``) as shown below. The largest move of F in one hold update is
+(B >> KI) + |D >> 8|, and one update moves D by at most B 2^(6 - 2 KI) units
+of F per update (128 at KI = 3 for QPSK).
 
 .. list-table::
    :header-rows: 1
@@ -278,10 +324,10 @@ format (``FMT``) as shown below.
 
    * - Format
      - B (units of F)
-     - Largest step of Fi in hold
+     - Largest step s in hold
    * - QPSK
-     - 65,536 (no clip)
-     - 8,192 at KI = 3
+     - 32,768
+     - 4,096 at KI = 3
    * - 16QAM
      - 16,384
      - 2,048 at KI = 3
@@ -292,22 +338,68 @@ format (``FMT``) as shown below.
      - 4,096
      - 512 at KI = 3
 
-A 4-bit count of the TRACK results taken saturates at 8 and is cleared in
-every cycle in which mode(c) is not TRACK. In every cycle c in which mode(c)
-is TRACK, F is registered as the value Fi holds in that cycle, so F follows a
-result one cycle later. Here sat clamps to the range -2^21 to 2^21 - 1 (a
-quarter of the 24-bit range, which is 0.125 turn per symbol). In HOLD, F and
-Fi keep their values. ``frq_est`` shows F.
-
-The tracking loop is a first-order frequency-locked loop. Because r equals the
-residual offset in units of F, the pull-in gain 2^-KP removes that fraction of
-the offset at each update, and the hold gain 2^-KI then sets the noise and the
-drift lag. KC sets how many blocks are averaged per update in both modes.
-A dense format needs a larger KC while it is acquired (see the ring windows).
-The gains and the format are loaded from ``reg_stg_cfg`` in the cycle a block
-with TAG_COMMIT is on the input. The accumulator and the loop filter use the
+KC sets how many blocks are averaged per update in both modes. A dense format
+needs a larger KC while it is acquired (see the ring windows). The gains and
+the format are loaded from ``reg_stg_cfg`` in the cycle a block with
+TAG_COMMIT is on the input. The accumulator and the loop filter use the
 loaded values from the next cycle on, because the estimator sums of that block
 reach them later than that in any case.
+
+Loop dynamics
+-------------
+
+Because r equals the residual offset in units of F, the pull-in is a
+first-order loop that removes the fraction 2^-KP of the residual at each
+update. The hold phase is a second-order loop with the proportional gain
+g = 2^-KI and the drift gain k = 2^-(2 KI + 2).
+
+The first block derotated with a new word reaches the accumulator 35 cycles
+after the last block of the window that produced it (16 for the CORDIC, 1 for
+the steps, 3 to apply F and 15 to the block sum). With N = 2^KC contributing
+blocks per update and N > 35, a window therefore sees the previous word on
+its first a = 35/N of the blocks, so the measured residual of update m is
+
+  r(m) = Fc(m) - (a W(m-1) + (1 - a) W(m))
+
+where W(m) is the word set at the end of window m - 1 and Fc the carrier
+offset averaged over the window. The open-loop gain from r to the word seen by
+the estimator is
+
+  L(z) = (g (z - 1) + k) / (z - 1)² · ((1 - a) + a z^-1)
+
+The margins of the hold loop at the 35-cycle latency are listed below. At the
+recommended KC = 6 and KI = 3 the phase margin is 68 degrees at a crossover of
+0.127 rad per update, the gain margin 23 dB, and the slowest closed-loop pole
+lies at 0.947 (a time constant of 19 updates).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - KC
+     - KI = 2
+     - KI = 3
+     - KI = 4
+   * - 4
+     - 37°
+     - 56°
+     - 66°
+   * - 5
+     - 53°
+     - 64°
+     - 70°
+   * - 6
+     - 61°
+     - 68°
+     - 72°
+   * - 7 or more
+     - 64° or more
+     - 70° or more
+     - 73° or more
+
+You should keep the phase margin above 45 degrees, which rules out KI = 2
+with KC = 4. The drift integrator raises the rms of the word against pilot
+noise by 12% over a first-order loop with the same KI.
 
 Tracking performance
 --------------------
@@ -325,29 +417,74 @@ residuals within 65,536 units (1/256 turn per symbol). With KP = 1 each of
 the 8 pull-in updates halves the residual, so any hand-over inside that range
 is brought within 256 units, apart from noise, after 8 updates of 2^KC
 blocks. That is 512 blocks, which is 8 superframes in the large build and 4
-in the small build. The first block derotated with a new word reaches the
-accumulator 34 cycles after the last block of the window that produced it (16
-for the CORDIC, 3 to apply F and 15 to the block sum), so about half of the
-next window still carries the old residual. A hand-over at the edge of the
-range is then left within about 220 units after the 8 pull-in updates, still
-inside the bound. The pull-in depends only on the residual left by the
-coarse estimate, so the same figures hold at -2.5, 0 and +2.5 GHz. The hold
-gain then averages the pilot noise. The large build has 6 pairs per block
-and the small build 2, so the word of the small build wanders about 1.7 times
-as far for the same gains.
+in the small build. Because about half of each window still carries the old
+word, a hand-over at the edge of the range is left within about 220 units
+after the 8 pull-in updates, still inside the bound. The pull-in depends only
+on the residual left by the coarse estimate, so the same figures hold at
+-2.5, 0 and +2.5 GHz.
 
-A carrier drift of D Hz/s moves the offset by D / 480e6 Hz per block. The
-loop lags behind it by the drift of one update times 2^KI, which is
-D 2^(KC+KI) / 480e6 Hz. A larger hold gain follows faster drift but lets more
-pilot noise through. KI = 3 keeps the wander of the large build inside the
-bound at an Es/N0 of 22.5 dB (64QAM at BER 1e-3), and with it the loop
-follows drifts up to 4.4e11 Hz/s (small) and 8.8e11 Hz/s (large) within the
-256-unit bound. At 1e12 Hz/s it lags by 1.07 MHz (291 units large, 582
-small) and keeps lock. The estimator loses the offset only when the lag
-approaches half its range, which takes a drift near 5e13 Hz/s (small) or
-1e14 Hz/s (large). The phase recovery then fails, the frame unit misses sync
-words and the sequencer relocks through the coarse estimator. The word is
-clamped and is never driven by a turn of the taps, so it cannot run away.
+The loop is built for a linear carrier drift of 1e12 Hz/s, which it follows
+with no steady lag. A drift of R Hz/s moves the offset by
+δ = R 2^KC / (480e6 u) units per update, where u is the unit of F in Hz.
+That is 36.4 units large and 72.8 small at 1e12 Hz/s. When a drift starts,
+the lag of the word behind the carrier rises for about 15 updates to at most
+7 δ (6.74 δ by the loop equation above, measured on every block) and then
+decays with the time constant above. After 128 updates from the start of the
+drift the lag, averaged over an update, is within 16 units on a noiseless
+channel (the angle resolution of the CORDIC and the rounding of s and D), and
+the noise of the word is then the only residual. At 1e12 Hz/s the transient
+peak is 245 units large, inside the residual bound, and 490 units small,
+which exceeds the bound for about 36 updates (4.9 µs) after the onset. A
+real drift builds up gradually, so a step in the drift rate is the worst
+case. The same transient, of the other sign, follows when a drift stops.
+
+A faster drift is followed, also with no steady lag, as long as the transient
+peak 7 δ stays inside the clip B and δ fits D. For 64QAM (large) and 32QAM
+(small) that holds up to about 1.6e13 Hz/s, and D alone would allow 5.6e13 Hz/s
+large and 2.8e13 Hz/s small. Beyond that the clip slows the loop, and once
+the lag approaches half the estimator range the phase recovery fails, the
+frame unit misses sync words and the sequencer relocks through the coarse
+estimator. The word is clamped and is never driven by a turn of the taps, so
+it cannot run away.
+
+Word wander
+-----------
+
+The wander of the word is the rms of F minus the carrier offset over the hold
+phase, in units of F, with no drift. It must stay within the bound of the
+densest format of each build at that format's Es/N0 for a BER of 1e-3, with
+AWGN and the recommended gains.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 20 32
+
+   * - Build
+     - Format
+     - Es/N0
+     - Wander bound
+     - Reason
+   * - Large
+     - 64QAM
+     - 22.5 dB
+     - 256 units
+     - The residual bound
+   * - Small
+     - 32QAM
+     - 19.4 dB
+     - 430 units
+     - 1.7 times the 64QAM bound
+
+The outer 32QAM points lie at 5.83 grid units against 9.90 for 64QAM, and the
+noise per dimension at the two Es/N0 points is within 3% in grid units, so
+32QAM tolerates 1.7 times the phase ramp of 64QAM for the same penalty. The
+pilots are QPSK at the mean symbol energy, so the wander depends only on
+Es/N0 and the number of pilot pairs per block. The large build has 6 pairs
+and the small build 2, so the word of the small build wanders about 1.7
+times as far at the same Es/N0. The 200 kHz phase noise of the acceptance
+channel adds about 3 units and is left out. To lower the wander you can
+raise KI to 4 once the pull-in is over, which divides it by about 1.5 and,
+with the drift integrator, costs no steady lag behind a drift.
 
 Outlier clip
 ------------
@@ -355,9 +492,14 @@ Outlier clip
 The fourth-power detector weights every pair by the eighth power of its
 magnitude. A few corrupted blocks (for example an ADC saturation burst during a
 bank swap) can therefore dominate a window and give an arbitrary r anywhere in
-the detector range. Without the clip, one such result would move the word by
-up to 8,192 units at KI = 3, and the loop would take more than 20 updates to
-come back within the bound.
+the detector range. The clip bounds what one such result can do. In QPSK at
+KI = 3 the word moves by at most 4,096 units in that update, and D by at most
+128 units per update. The loop then brings the word back with its own
+dynamics. A corrupted burst of up to 4 ADC blocks (saturated, or buried in
+noise so that its pilots give a strong estimate of random angle) reaches at
+most two windows at KC = 6, so in QPSK hold it must move the word by less than 8,704
+units (two clipped steps and at most 512 from D), and lock must be kept. The
+unclipped loop could move it by 16,384.
 
 The bound of each format is set well above the noise of a healthy estimate at
 the lowest Es/N0 at which the format is used, taken as 7.3, 13.2, 16.3 and
@@ -366,17 +508,12 @@ small build is taken for the formats it carries because its noise is the
 larger. Calculated with KC = 6 for pilots at the mean symbol energy, AWGN and a
 200 kHz linewidth, the rms of r is then 10,200 units for QPSK (small), 2,200
 for 16QAM (small), 1,340 for 32QAM (small) and 570 for 64QAM (large). Every
-bound is therefore more than 6 times the rms. QPSK is not clipped, because at
-7.3 dB its healthy estimates in the small build spread over the whole
-detector range.
-
-The clip also limits how fast the word can follow a drift. The loop follows a
-drift as long as its lag stays below B, which with KC = 6 and KI = 3 holds up
-to 1.4e13 Hz/s for 64QAM and for 32QAM in the small build, and at least
-2.8e13 Hz/s for the other formats. That is more than ten times the drift of
-1e12 Hz/s named above, where the lag is at most 582 units. Beyond that the lag
-grows until the estimator loses the offset, and the sequencer relocks as
-described above.
+dense-format bound is therefore more than 6 times the rms. QPSK at 7.3 dB in
+the small build spreads its healthy estimates over much of the detector
+range, so its bound is half that range, 3.2 times the rms. That clips about
+one healthy estimate in 700 at the lowest Es/N0, symmetrically, so it costs
+no bias. QPSK at 7.3 dB tolerates a far larger residual than the bound of
+256 units, so the word noise there is no concern.
 
 CORDIC
 ------
@@ -404,8 +541,8 @@ N_IT + 1 cycles. The frequency unit uses N_IT = 14 and 36-bit inputs.
 Reset
 -----
 
-``rst_n`` clears θ, F, Fa, Fi, the accumulator, the block count, the count
-of TRACK results, the registered mode (HOLD), the gains, the format and its
+``rst_n`` clears θ, F, Fa, Fi, D, the pending TRACK steps, the accumulator,
+the block count, the count of TRACK results, the registered mode (HOLD), the gains, the format and its
 pipeline, the level Lv with its accumulator, count and window edges, and
 every tag flop in the pipeline. Data flops are not reset. An output block
 before the pipeline has filled carries the reset tag, which has TAG_VALID

@@ -29,6 +29,7 @@ struct msl_freq_float {
   double theta;
   double word;
   double integral;
+  double drift;
   int track_updates;
   int format;
   double acc_re;
@@ -83,7 +84,7 @@ static void frqf_pair(double u1, double v1, double u0, double v0, int format, do
 
 /* One block: derotate with the current word, then update the estimate of the mode.
    Words are in turns per symbol. Gains as the fixed unit: 2^kc blocks per update, 2^-kp for the
-   first updates of TRACK and 2^-ki after them. */
+   first updates of TRACK and 2^-ki after them, with the drift integrated at 2^-(2 ki + 2). */
 void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int ki, int valid,
                           int aligned, const double *x, const double *y, double *x_out,
                           double *y_out, double *word) {
@@ -159,14 +160,19 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
       if (mode == MSL_FRQ_MODE_COARSE) {
         model->word = angle / 4.0;
         model->integral = model->word;
+        model->drift = 0.0;
       } else {
         double residual = angle / 128.0;
-        int shift = model->track_updates < FRQF_PULL_UPDATES ? kp : ki;
-        if (model->track_updates >= FRQF_PULL_UPDATES && model->format != MSL_FMT_QPSK) {
+        int pulling = model->track_updates < FRQF_PULL_UPDATES;
+        int shift = pulling ? kp : ki;
+        if (!pulling) {
           double bound = ldexp(FRQF_WORD_UNIT, 15 - model->format);
           residual = fmin(fmax(residual, -bound), bound);
         }
-        model->integral += ldexp(residual, -shift);
+
+        /* Add the drift of the previous update, then integrate the new residual into it */
+        model->integral += ldexp(residual, -shift) + model->drift;
+        if (!pulling) model->drift += ldexp(residual, -(2 * ki + 2));
         model->word = model->integral;
         if (model->track_updates < FRQF_PULL_UPDATES) model->track_updates++;
       }

@@ -15,7 +15,10 @@
 #define FRQ_WORD_MAX ((1 << 21) - 1)
 #define FRQ_WORD_MIN (-(1 << 21))
 #define FRQ_PULL_UPDATES 8
-#define FRQ_RESIDUAL_RANGE (1 << 16)
+#define FRQ_DRIFT_FRACTION 8
+#define FRQ_DRIFT_MAX ((1 << 19) - 1)
+#define FRQ_DRIFT_MIN (-(1 << 19))
+#define FRQ_DRIFT_SHIFT_MAX 31
 
 typedef struct {
   int64_t x;
@@ -63,6 +66,10 @@ struct msl_freq_model {
   int word;
   int word_applied;
   int word_integral;
+  int drift;
+  int step_valid;
+  int step;
+  int drift_step;
   int track_updates;
   int mode;
   int mode_prev;
@@ -216,9 +223,15 @@ static int clamp_word(int64_t value) {
   return (int)value;
 }
 
+static int clamp_drift(int64_t value) {
+  if (value > FRQ_DRIFT_MAX) return FRQ_DRIFT_MAX;
+  if (value < FRQ_DRIFT_MIN) return FRQ_DRIFT_MIN;
+  return (int)value;
+}
+
 /* Clip a hold residual to the bound of its format */
 static int clip_residual(int r, int fmt) {
-  int bound = fmt == MSL_FMT_QPSK ? FRQ_RESIDUAL_RANGE : 1 << (15 - fmt);
+  int bound = 1 << (15 - fmt);
   if (r > bound - 1) return bound - 1;
   if (r < -bound) return -bound;
   return r;
@@ -236,7 +249,8 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   int slot_coarse, slot_track, slot_cordic, slot_level;
   frq_windows_t coarse_windows, pilot_windows;
   int64_t power;
-  int word_next, integral_next, updates_next;
+  int word_next, integral_next, updates_next, drift_next;
+  int step_valid_next, step_next, drift_step_next;
 
   msl_freq_peek(model, in->rst_n, out);
   if (!in->rst_n) {
@@ -342,20 +356,37 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     }
   }
 
-  /* Loop update, pull-in gain for the first updates of TRACK */
+  /* Loop update, pull-in gain for the first updates of TRACK. A TRACK result is turned into its
+     steps in the cycle it is taken and added to the loop one cycle later. */
   word_next = model->word;
   integral_next = model->word_integral;
+  drift_next = model->drift;
+  step_valid_next = 0;
+  step_next = 0;
+  drift_step_next = 0;
   updates_next = model->mode == MSL_FRQ_MODE_TRACK ? model->track_updates : 0;
-  if (model->mode == MSL_FRQ_MODE_TRACK) word_next = model->word_integral;
+  if (model->mode == MSL_FRQ_MODE_TRACK) {
+    word_next = model->word_integral;
+    if (model->step_valid) {
+      integral_next = clamp_word((int64_t)model->word_integral + model->step +
+                                 (model->drift >> FRQ_DRIFT_FRACTION));
+      drift_next = clamp_drift((int64_t)model->drift + model->drift_step);
+    }
+  }
   if (result.valid && result.mode == model->mode) {
     if (result.mode == MSL_FRQ_MODE_COARSE) {
       word_next = 16 * result.angle;
       integral_next = 16 * result.angle;
+      drift_next = 0;
     } else {
       int r = result.angle >> 1;
-      int shift = model->track_updates < FRQ_PULL_UPDATES ? model->kp : model->ki;
-      if (model->track_updates >= FRQ_PULL_UPDATES) r = clip_residual(r, model->fmt);
-      integral_next = clamp_word((int64_t)model->word_integral + (r >> shift));
+      int pulling = model->track_updates < FRQ_PULL_UPDATES;
+      int drift_shift = 2 * model->ki + 2;
+      if (drift_shift > FRQ_DRIFT_SHIFT_MAX) drift_shift = FRQ_DRIFT_SHIFT_MAX;
+      if (!pulling) r = clip_residual(r, model->fmt);
+      step_valid_next = 1;
+      step_next = r >> (pulling ? model->kp : model->ki);
+      drift_step_next = pulling ? 0 : (int)(((int64_t)r * (1 << FRQ_DRIFT_FRACTION)) >> drift_shift);
       if (updates_next < FRQ_PULL_UPDATES) updates_next++;
     }
   }
@@ -365,6 +396,10 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   model->word_applied = model->word;
   model->word = word_next;
   model->word_integral = integral_next;
+  model->drift = drift_next;
+  model->step_valid = step_valid_next;
+  model->step = step_next;
+  model->drift_step = drift_step_next;
   model->track_updates = updates_next;
 
   /* Register the mode and the gains */

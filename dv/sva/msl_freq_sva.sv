@@ -12,7 +12,10 @@ module msl_freq_sva (
     input logic [23:0] frq_integral,
     input logic [3:0] frq_pull_count,
     input logic [1:0] frq_format,
-    input logic [16:0] frq_loop_error
+    input logic [16:0] frq_loop_error,
+    input logic [19:0] frq_drift,
+    input logic frq_step_valid,
+    input logic frq_result_taken
 );
 
   // Hold every check until a reset has been seen, because flops start random
@@ -78,7 +81,7 @@ module msl_freq_sva (
 
   // Hold residuals stay inside the bound of their format
   function automatic int residual_bound(input logic [1:0] format);
-    return format == FMT_QPSK ? 65536 : 32768 >> format;
+    return 32768 >> format;
   endfunction
 
   int bound;
@@ -88,6 +91,18 @@ module msl_freq_sva (
 
   a_hold_clip :
   assert property (@(posedge clk) disable iff (checks_off) frq_pull_count == 4'd8 |-> hold_inside);
+
+  // The drift word moves only with a TRACK step and clears with a coarse result
+  a_drift_on_step :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(frq_step_valid && frq_mode == FRQ_MODE_TRACK) &&
+      !(frq_result_taken && frq_mode == FRQ_MODE_COARSE) |=> $stable(
+      frq_drift
+  ));
+
+  a_coarse_clears_drift :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_result_taken && frq_mode == FRQ_MODE_COARSE |=> frq_drift == 20'd0);
 
 endmodule
 
@@ -103,5 +118,8 @@ bind msl_freq msl_freq_sva u_msl_freq_sva (
     .frq_integral    (frq_integral),
     .frq_pull_count  (frq_pull_count),
     .frq_format      (frq_format),
-    .frq_loop_error  (frq_loop_error)
+    .frq_loop_error  (frq_loop_error),
+    .frq_drift       (frq_drift),
+    .frq_step_valid  (frq_step_valid),
+    .frq_result_taken(frq_result_taken)
 );

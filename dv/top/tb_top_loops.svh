@@ -9,10 +9,21 @@ localparam int LOOPS_LOOP_LIMIT = 64;
 localparam int LOOPS_SPEC_LOOP = L_FRQ + L_CPR_ERR + 9 + L_EQ;
 localparam int LOOPS_SPEC_ERR_TO_USE = 9 + L_EQ;
 localparam real LOOPS_SYMBOL_RATE = real'(P) * 480.0e6;
-localparam real LOOPS_FREQ_TOLERANCE_HZ = 1.0e6;
 localparam int LOOPS_SETTLE_CYCLES = 16000;
-localparam int LOOPS_DRIFT_CYCLES = 2400;
-localparam int LOOPS_HOLD_CYCLES = 2000;
+localparam int LOOPS_DRIFT_CYCLES = 40960;
+localparam int LOOPS_HOLD_CYCLES = 16384;
+localparam int LOOPS_SETTLE_UPDATES_CYCLES = 8192;
+localparam int LOOPS_JUDGE_CYCLES = 8192;
+localparam real LOOPS_RESIDUAL_UNITS = 256.0;
+localparam real LOOPS_UNIT_HZ = LOOPS_SYMBOL_RATE / 16777216.0;
+localparam int LOOPS_BURST_BLOCKS = 4;
+localparam real LOOPS_BURST_GAIN = 4.0;
+localparam real LOOPS_BURST_ESN0_DB = -10.0;
+localparam int LOOPS_BURST_WATCH_CYCLES = 16384;
+localparam real LOOPS_BURST_MOVE_UNITS = 8704.0;
+localparam int LOOPS_EDGE_BLOCKS = 512;
+localparam real LOOPS_CHANNEL_CHUNK = 4096.0;
+localparam int LOOPS_FREQ_INPUT_LATENCY = L_ING + L_TIM + L_CDC + L_EQ;
 localparam int LOOPS_SYNTH_DELAY = 32;
 localparam real LOOPS_DELAY_TOLERANCE = 0.1;
 
@@ -345,7 +356,7 @@ endfunction
 task automatic loops_converge(input real pol_theta, output string reason);
   longint symbols, bits, errors, settle_start, bubbles_start;
   int sf, word_start, word_end, losses_start, losses_end;
-  real cfo_start, cfo_end, tracked_hz, sent_hz, rate, lag;
+  real cfo_start, cfo_end, tracked_hz, sent_hz, rate, lag, drift_lag, hold_error, lead;
   int loop_cycles, err_to_use, out_to_err;
   string loop_reason = "";
 
@@ -360,7 +371,8 @@ task automatic loops_converge(input real pol_theta, output string reason);
 
   // Let the pilot loop pull in the rest of the coarse estimate
   settle_start = cycle;
-  while (loops_freq_error() > LOOPS_FREQ_TOLERANCE_HZ || loops_freq_error() < -LOOPS_FREQ_TOLERANCE_HZ) begin
+  while (loops_freq_error() > LOOPS_RESIDUAL_UNITS * LOOPS_UNIT_HZ ||
+         loops_freq_error() < -LOOPS_RESIDUAL_UNITS * LOOPS_UNIT_HZ) begin
     if (cycle - settle_start > LOOPS_SETTLE_CYCLES) begin
       reason = $sformatf("frequency error still %.3f MHz %0d cycles after lock",
                          loops_freq_error() / 1.0e6, cycle - settle_start);
@@ -380,14 +392,31 @@ task automatic loops_converge(input real pol_theta, output string reason);
   word_start = int'($signed(u_dut.frq_est));
   cfo_start = msl_channel_get_param(channel, "cfo_hz");
   channel_set(channel, "cfo_rate_hz_per_s", rate);
-  $display("[%0d] carrier drift of %.2e Hz/s from %.4f GHz, frequency word %0d (%.4f GHz)",
-           cycle, rate, cfo_start / 1.0e9, word_start, loops_freq_hz(word_start) / 1.0e9);
+  $display("[%0d] carrier drift of %.2e Hz/s from %.4f GHz, frequency word %0d (%.4f GHz), %.1f units of F per update",
+           cycle, rate, cfo_start / 1.0e9, word_start, loops_freq_hz(word_start) / 1.0e9,
+           rate * 64.0 / 480.0e6 / LOOPS_UNIT_HZ);
+  // The channel drifts its offset once per chunk of samples and applies the new value to the
+  // chunk it filters next, and the receiver takes a fixed number of cycles to bring a sample to
+  // the frequency unit. Judge the lag against the offset of the block the unit sees.
+  lead = LOOPS_CHANNEL_CHUNK / (2.0 * LOOPS_SYMBOL_RATE) + real'(LOOPS_FREQ_INPUT_LATENCY) / 480.0e6;
+  $display("[%0d] offset at the frequency unit trails the channel by %.1f ns, %.1f units during the drift",
+           cycle, lead * 1.0e9, rate * lead / LOOPS_UNIT_HZ);
   lag = 0.0;
+  drift_lag = 0.0;
+  hold_error = 0.0;
   for (int k = 0; k < LOOPS_DRIFT_CYCLES + LOOPS_HOLD_CYCLES; k++) begin
     @(posedge clk);
     if (k == LOOPS_DRIFT_CYCLES) channel_set(channel, "cfo_rate_hz_per_s", 0.0);
     if (loops_freq_error() > lag) lag = loops_freq_error();
     if (-loops_freq_error() > lag) lag = -loops_freq_error();
+    if (k >= 2 * LOOPS_SETTLE_UPDATES_CYCLES && k < LOOPS_DRIFT_CYCLES)
+      drift_lag += (loops_freq_error() + rate * lead) /
+          real'(LOOPS_DRIFT_CYCLES - 2 * LOOPS_SETTLE_UPDATES_CYCLES);
+    if (k >= LOOPS_DRIFT_CYCLES + LOOPS_SETTLE_UPDATES_CYCLES)
+      hold_error += loops_freq_error() / real'(LOOPS_HOLD_CYCLES - LOOPS_SETTLE_UPDATES_CYCLES);
+    if (k % 2048 == 0)
+      $display("[%0d] drift cycle %0d, frequency error %.1f units", cycle, k,
+               loops_freq_error() / LOOPS_UNIT_HZ);
   end
   cfo_end = msl_channel_get_param(channel, "cfo_hz");
   word_end = int'($signed(u_dut.frq_est));
@@ -396,17 +425,26 @@ task automatic loops_converge(input real pol_theta, output string reason);
   errors = tb_ber_value(ber, "errors") - errors;
   sent_hz = cfo_end - cfo_start;
   tracked_hz = loops_freq_hz(word_end) - loops_freq_hz(word_start);
-  $display("[%0d] drift of %0d cycles and hold of %0d: channel moved %.3f MHz, frequency word %.3f MHz, largest error %.3f MHz, error now %.3f MHz",
+  $display("[%0d] drift of %0d cycles and hold of %0d: channel moved %.3f MHz, frequency word %.3f MHz, largest error %.3f MHz (%.0f units)",
            cycle, LOOPS_DRIFT_CYCLES, LOOPS_HOLD_CYCLES, sent_hz / 1.0e6, tracked_hz / 1.0e6,
-           lag / 1.0e6, loops_freq_error() / 1.0e6);
+           lag / 1.0e6, lag / LOOPS_UNIT_HZ);
+  $display("[%0d] mean error over the last %0d cycles of the drift %.1f units against the offset at the unit, over the last %0d of the hold %.1f units (bound %.0f)",
+           cycle, LOOPS_DRIFT_CYCLES - 2 * LOOPS_SETTLE_UPDATES_CYCLES, drift_lag / LOOPS_UNIT_HZ,
+           LOOPS_HOLD_CYCLES - LOOPS_SETTLE_UPDATES_CYCLES, hold_error / LOOPS_UNIT_HZ,
+           LOOPS_RESIDUAL_UNITS);
   $display("[%0d] %0d bit errors in %0d payload bits during the drift", cycle, errors, bits);
   if (reason == "" && (losses_end != losses_start || bubbles != bubbles_start))
     reason = $sformatf("%0d losses of lock and %0d LLR gaps during the drift",
                        losses_end - losses_start, bubbles - bubbles_start);
   loops_judge_ber("during the drift", bits, errors, reason);
-  if (reason == "" && (loops_freq_error() > LOOPS_FREQ_TOLERANCE_HZ ||
-                       -loops_freq_error() > LOOPS_FREQ_TOLERANCE_HZ))
-    reason = $sformatf("frequency error %.3f MHz after the drift", loops_freq_error() / 1.0e6);
+  if (reason == "" && (drift_lag > LOOPS_RESIDUAL_UNITS * LOOPS_UNIT_HZ ||
+                       -drift_lag > LOOPS_RESIDUAL_UNITS * LOOPS_UNIT_HZ))
+    reason = $sformatf("lag %.1f units at the end of the drift, bound %.0f",
+                       drift_lag / LOOPS_UNIT_HZ, LOOPS_RESIDUAL_UNITS);
+  if (reason == "" && (hold_error > LOOPS_RESIDUAL_UNITS * LOOPS_UNIT_HZ ||
+                       -hold_error > LOOPS_RESIDUAL_UNITS * LOOPS_UNIT_HZ))
+    reason = $sformatf("frequency error %.1f units after the drift, bound %.0f",
+                       hold_error / LOOPS_UNIT_HZ, LOOPS_RESIDUAL_UNITS);
 
   // Measure the update loop last. The DD step code 1 that makes one changed error show in the
   // output also costs the frame within a few superframes.
@@ -450,6 +488,79 @@ task automatic loops_converge(input real pol_theta, output string reason);
   end
 
   if (reason == "") reason = loop_reason;
+  loops_judge_model(reason);
+endtask
+
+// Saturation burst during the QPSK hold phase, against the clip of the frequency loop
+task automatic loops_hold_qpsk(input real pol_theta, output string reason);
+  longint symbols, bits, errors, settle_start, bubbles_start;
+  int losses_start, losses_end, word, largest;
+  real word_ref, error_after;
+  longint first_block;
+
+  loops_channel(pol_theta, 1.1, 1.0e9);
+  loops_cold_start(symbols);
+  loops_ber(2, 2, bits, errors);
+  reason = "";
+  loops_judge_ber("after the cold start", bits, errors, reason);
+  if (reason != "") return;
+
+  // Let the pilot loop settle into its hold phase
+  settle_start = cycle;
+  while (cycle - settle_start < 64 * 32) @(posedge clk);
+  word_ref = 0.0;
+  for (int k = 0; k < 1024; k++) begin
+    @(posedge clk);
+    word_ref += real'($signed(u_dut.frq_est)) / 1024.0;
+  end
+  $display("[%0d] hold word %.1f, frequency error %.1f units", cycle, word_ref,
+           loops_freq_error() / LOOPS_UNIT_HZ);
+
+  // Saturate a few ADC blocks and follow the word
+  apb_read(tb_reg("MON_LOCK_LOSS"), losses_start);
+  bubbles_start = bubbles;
+  first_block = longint'(msl_channel_get_param(channel, "adc_block")) + 8;
+  channel_set(channel, "burst_block", real'(first_block));
+  channel_set(channel, "burst_blocks", real'(LOOPS_BURST_BLOCKS));
+  channel_set(channel, "burst_gain", LOOPS_BURST_GAIN);
+  $display("[%0d] ADC gain raised %.1f times and Es/N0 dropped to %.1f dB on blocks %0d to %0d",
+           cycle, LOOPS_BURST_GAIN, LOOPS_BURST_ESN0_DB, first_block,
+           first_block + LOOPS_BURST_BLOCKS - 1);
+  largest = 0;
+  error_after = 0.0;
+  for (int k = 0; k < LOOPS_BURST_WATCH_CYCLES; k++) begin
+    @(posedge clk);
+    if (k >= LOOPS_BURST_WATCH_CYCLES - LOOPS_JUDGE_CYCLES)
+      error_after += loops_freq_error() / real'(LOOPS_JUDGE_CYCLES);
+
+    // Bury the burst blocks in noise, so their pilots give a strong estimate of random angle
+    if (longint'(msl_channel_get_param(channel, "adc_block")) == first_block)
+      channel_set(channel, "esn0_db", LOOPS_BURST_ESN0_DB);
+    if (longint'(msl_channel_get_param(channel, "adc_block")) ==
+        first_block + LOOPS_BURST_BLOCKS - 1)
+      channel_set(channel, "esn0_db", LOOPS_ESN0_DB);
+    word = int'(real'($signed(u_dut.frq_est)) - word_ref);
+    if (word < 0) word = -word;
+    if (word > largest) largest = word;
+    if (k % 640 == 0)
+      $display("[%0d] word moved %0d units, largest %0d", cycle, word, largest);
+  end
+  loops_ber(1, 2, bits, errors);
+  apb_read(tb_reg("MON_LOCK_LOSS"), losses_end);
+  $display("[%0d] largest move of the word %0d units (limit %.0f), mean frequency error at the end %.1f units, %0d losses of lock, %0d LLR gaps",
+           cycle, largest, LOOPS_BURST_MOVE_UNITS, error_after / LOOPS_UNIT_HZ,
+           losses_end - losses_start, bubbles - bubbles_start);
+  if (losses_end != losses_start || bubbles != bubbles_start)
+    reason = $sformatf("%0d losses of lock and %0d LLR gaps after the burst",
+                       losses_end - losses_start, bubbles - bubbles_start);
+  else if (real'(largest) >= LOOPS_BURST_MOVE_UNITS)
+    reason = $sformatf("word moved %0d units after the burst, limit %.0f", largest,
+                       LOOPS_BURST_MOVE_UNITS);
+  loops_judge_ber("after the burst", bits, errors, reason);
+  if (reason == "" && (error_after > LOOPS_RESIDUAL_UNITS * LOOPS_UNIT_HZ ||
+                       -error_after > LOOPS_RESIDUAL_UNITS * LOOPS_UNIT_HZ))
+    reason = $sformatf("frequency error %.1f units after the burst, bound %.0f",
+                       error_after / LOOPS_UNIT_HZ, LOOPS_RESIDUAL_UNITS);
   loops_judge_model(reason);
 endtask
 
@@ -571,6 +682,8 @@ task automatic loops_cd_edge(output string reason);
   longint symbols, relock_symbols, bits, errors, from;
   real cfo_start, cfo_end, delay_start, delay_end, clock_start, moved, expected, residual;
   real edge_hz = P == 32 ? 1.25e9 : 2.5e9;
+  longint sf_bits, sf_errors;
+  int judge_sf;
   loops_cd_ps_nm = loops_dispersion(real'(S));
   loops_bank_cd_ps_nm = loops_cd_ps_nm;
   loops_channel(0.6, 1.1, P == 32 ? -edge_hz : 0.0);
@@ -594,9 +707,27 @@ task automatic loops_cd_edge(output string reason);
   $display("[%0d] carrier stepped from %.3f to %.3f GHz, NCO delay %.3f samples", cycle,
            cfo_start / 1.0e9, cfo_end / 1.0e9, delay_start);
   loops_relock(from, relock_symbols);
-  loops_ber(2, 2, bits, errors);
-  delay_end = loops_nco_delay(int'(u_dut.tim_status));
   expected = -(loops_bank_delay(cfo_end) - loops_bank_delay(cfo_start));
+
+  // Judge after as many blocks as the small build takes for four superframes, so every build
+  // gives its loops the same number of updates, and trace the delay on the way
+  bits = 0;
+  errors = 0;
+  judge_sf = LOOPS_EDGE_BLOCKS / BLOCKS_PER_SF;
+  if (judge_sf < 4) judge_sf = 4;
+  for (int k = 1; k <= judge_sf; k++) begin
+    loops_ber(0, 1, sf_bits, sf_errors);
+    if (k > judge_sf - 2) begin
+      bits += sf_bits;
+      errors += sf_errors;
+    end
+    residual = loops_nco_delay(int'(u_dut.tim_status)) - delay_start + loops_clock_delay -
+        clock_start - expected;
+    residual = residual - 2.0 * $floor(residual / 2.0 + 0.5);
+    $display("[%0d] superframe %0d after the relock, %.3f samples off, frequency error %.1f units",
+             cycle, k, residual, loops_freq_error() / LOOPS_UNIT_HZ);
+  end
+  delay_end = loops_nco_delay(int'(u_dut.tim_status));
 
   // Judge the delay within one symbol. The integral path moves the sampling clock, so a static
   // delay step ends up in the clock phase and not in the NCO, and the alignment step restores
@@ -681,6 +812,7 @@ task automatic run_loops();
       if (loops_twin == null) finish(1'b0, "second chained model unavailable");
       loops_converge(theta, reason);
     end
+    "hold_qpsk": loops_hold_qpsk(theta, reason);
     "exchanged": loops_exchanged(reason);
     "signal", "frame", "range": loops_relock_case(name, reason);
     "slip": loops_slip(reason);

@@ -29,6 +29,7 @@ module msl_freq (
   localparam [W_PULL-1:0] PULL_UPDATES = 4'd8;
   localparam integer W_FMT = 2;
   localparam integer W_RES = W_ANG - 1;
+  localparam [W_RES-1:0] RES_HIGH_QPSK = 17'd32767;
   localparam [W_RES-1:0] RES_HIGH_QAM16 = 17'd16383;
   localparam [W_RES-1:0] RES_HIGH_QAM32 = 17'd8191;
   localparam [W_RES-1:0] RES_HIGH_QAM64 = 17'd4095;
@@ -49,8 +50,15 @@ module msl_freq (
   localparam integer STAGE_TRACK = 15;
   localparam integer DEPTH = STAGE_TRACK;
   localparam integer CORDIC_DELAY = N_IT + 1;
-  localparam signed [W_NCO:0] WORD_MAX = (1 <<< 21) - 1;
-  localparam signed [W_NCO:0] WORD_MIN = -(1 <<< 21);
+  localparam signed [W_NCO+1:0] WORD_MAX = (1 <<< 21) - 1;
+  localparam signed [W_NCO+1:0] WORD_MIN = -(1 <<< 21);
+  localparam integer W_DRIFT = 20;
+  localparam integer DRIFT_FRACTION = 8;
+  localparam integer W_DRIFT_STEP = W_RES + DRIFT_FRACTION;
+  localparam integer W_SUM = W_NCO + 2;
+  localparam [W_GAIN-1:0] MAX_DRIFT_SHIFT = 5'd31;
+  localparam signed [W_DRIFT_STEP:0] DRIFT_MAX = (1 <<< (W_DRIFT - 1)) - 1;
+  localparam signed [W_DRIFT_STEP:0] DRIFT_MIN = -(1 <<< (W_DRIFT - 1));
 
   input wire clk;
   input wire rst_n;
@@ -83,7 +91,7 @@ module msl_freq (
 
   // Saturate a frequency word
   function automatic [W_NCO-1:0] word_clamp;
-    input signed [W_NCO:0] value;
+    input signed [W_SUM-1:0] value;
     begin
       if (value > WORD_MAX) word_clamp = WORD_MAX[W_NCO-1:0];
       else if (value < WORD_MIN) word_clamp = WORD_MIN[W_NCO-1:0];
@@ -114,13 +122,32 @@ module msl_freq (
           high = RES_HIGH_QAM64;
         end
         default: begin
-          fits = 1'b1;
-          high = {W_RES{1'b0}};
+          fits = &top[4:3] || ~|top[4:3];
+          high = RES_HIGH_QPSK;
         end
       endcase
       if (fits) residual_clip = value;
       else if (value[W_RES-1]) residual_clip = ~high;
       else residual_clip = high;
+    end
+  endfunction
+
+  // Drift gain 2^-(2 KI + 2), which keeps the damping of the loop for every KI
+  function automatic [W_GAIN-1:0] drift_shift;
+    input [W_GAIN-1:0] ki;
+    begin
+      if (ki >= 5'd15) drift_shift = MAX_DRIFT_SHIFT;
+      else drift_shift = {ki[3:0], 1'b0} + 5'd2;
+    end
+  endfunction
+
+  // Saturate the drift word
+  function automatic [W_DRIFT-1:0] drift_clamp;
+    input signed [W_DRIFT_STEP:0] value;
+    begin
+      if (value > DRIFT_MAX) drift_clamp = DRIFT_MAX[W_DRIFT-1:0];
+      else if (value < DRIFT_MIN) drift_clamp = DRIFT_MIN[W_DRIFT-1:0];
+      else drift_clamp = value[W_DRIFT-1:0];
     end
   endfunction
 
@@ -200,7 +227,15 @@ module msl_freq (
   wire frq_pulling;
   wire [W_GAIN-1:0] frq_shift;
   wire signed [W_NCO:0] frq_integral_step;
-  wire signed [W_NCO:0] frq_integral_sum;
+  wire signed [W_DRIFT_STEP-1:0] frq_drift_error;
+  wire signed [W_DRIFT_STEP-1:0] frq_drift_scaled;
+  reg [W_GAIN-1:0] frq_drift_shift;
+  reg frq_step_valid;
+  reg signed [W_NCO:0] frq_step;
+  reg signed [W_DRIFT_STEP-1:0] frq_drift_step;
+  reg signed [W_DRIFT-1:0] frq_drift;
+  wire signed [W_SUM-1:0] frq_integral_sum;
+  wire signed [W_DRIFT_STEP:0] frq_drift_sum;
   wire signed [W_NCO-1:0] frq_coarse_word;
   integer stage;
   integer ring_stage;
@@ -211,11 +246,13 @@ module msl_freq (
       frq_kc <= {W_GAIN{1'b0}};
       frq_kp <= {W_GAIN{1'b0}};
       frq_ki <= {W_GAIN{1'b0}};
+      frq_drift_shift <= 5'd2;
       frq_format <= {W_FMT{1'b0}};
     end else if (eq_tag[TAG_COMMIT]) begin
       frq_kc <= reg_stg_cfg[CFG_FRQ_KC_LSB+:W_GAIN];
       frq_kp <= reg_stg_cfg[CFG_FRQ_KP_LSB+:W_GAIN];
       frq_ki <= reg_stg_cfg[CFG_FRQ_KI_LSB+:W_GAIN];
+      frq_drift_shift <= drift_shift(reg_stg_cfg[CFG_FRQ_KI_LSB+:W_GAIN]);
       frq_format <= reg_stg_cfg[CFG_FMT_LSB+:W_FMT];
     end
   end
@@ -609,22 +646,49 @@ module msl_freq (
   assign frq_residual_wide = {{(W_NCO + 2 - W_ANG) {frq_loop_error[W_ANG-2]}}, frq_loop_error};
   assign frq_shift = frq_pulling ? frq_kp : frq_ki;
   assign frq_integral_step = frq_residual_wide >>> frq_shift;
-  assign frq_integral_sum = {frq_integral[W_NCO-1], frq_integral} + frq_integral_step;
+  assign frq_drift_error = {frq_loop_error, {DRIFT_FRACTION{1'b0}}};
+  assign frq_drift_scaled = frq_drift_error >>> frq_drift_shift;
   assign frq_coarse_word = {{(W_NCO - W_ANG - 4) {frq_angle[W_ANG-1]}}, frq_angle, 4'd0};
+
+  // Register the steps of a TRACK result. This keeps the clip and the shifts out of the cycle
+  // of the three-input add, at the cost of one cycle of loop latency.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frq_step_valid <= 1'b0;
+      frq_step <= {(W_NCO + 1) {1'b0}};
+      frq_drift_step <= {W_DRIFT_STEP{1'b0}};
+    end else begin
+      frq_step_valid <= frq_result_taken && (frq_mode == FRQ_MODE_TRACK);
+      frq_step <= frq_integral_step;
+      frq_drift_step <= frq_pulling ? {W_DRIFT_STEP{1'b0}} : frq_drift_scaled;
+    end
+  end
+
+  assign frq_integral_sum = {{2{frq_integral[W_NCO-1]}}, frq_integral} +
+      {frq_step[W_NCO], frq_step} +
+      {{(W_SUM - W_DRIFT + DRIFT_FRACTION) {frq_drift[W_DRIFT-1]}},
+       frq_drift[W_DRIFT-1:DRIFT_FRACTION]};
+  assign frq_drift_sum = {{(W_DRIFT_STEP + 1 - W_DRIFT) {frq_drift[W_DRIFT-1]}}, frq_drift} +
+      {frq_drift_step[W_DRIFT_STEP-1], frq_drift_step};
 
   // Loop filter
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frq_word <= {W_NCO{1'b0}};
       frq_integral <= {W_NCO{1'b0}};
+      frq_drift <= {W_DRIFT{1'b0}};
     end else if (frq_mode == FRQ_MODE_COARSE) begin
       if (frq_result_taken) begin
         frq_word <= frq_coarse_word;
         frq_integral <= frq_coarse_word;
+        frq_drift <= {W_DRIFT{1'b0}};
       end
     end else if (frq_mode == FRQ_MODE_TRACK) begin
       frq_word <= frq_integral;
-      if (frq_result_taken) frq_integral <= word_clamp(frq_integral_sum);
+      if (frq_step_valid) begin
+        frq_integral <= word_clamp(frq_integral_sum);
+        frq_drift <= drift_clamp(frq_drift_sum);
+      end
     end
   end
 

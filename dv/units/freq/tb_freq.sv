@@ -87,6 +87,22 @@ module tb_freq;
   real burst_phase = 0.0;
   int last_est = 0;
   int largest_move = 0;
+  real drift_rate = 0.0;
+  real drift_per_symbol = 0.0;
+  longint drift_start = -1;
+  bit qpsk_pilots = 1'b0;
+  real pilot_level = 1.0;
+  real esn0_db = -1.0;
+
+  // Mean symbol energy of a format in grid units squared
+  function automatic int format_energy(input int format);
+    case (format)
+      FMT_QAM16: return 10;
+      FMT_QAM32: return 20;
+      FMT_QAM64: return 42;
+      default:   return 2;
+    endcase
+  endfunction
 
   // Gaussian sample
   function automatic real gauss();
@@ -106,12 +122,28 @@ module tb_freq;
     return v;
   endfunction
 
+  // Phase of the carrier drift in turns, a quadratic from the symbol where it starts
+  function automatic real drift_phase(input longint symbol);
+    real elapsed;
+    if (drift_start < 0 || symbol < drift_start) return 0.0;
+    elapsed = real'(symbol - drift_start);
+    return 0.5 * drift_per_symbol * elapsed * elapsed;
+  endfunction
+
+  // Carrier offset in turns per symbol at a symbol, drift included
+  function automatic real carrier_offset(input longint symbol);
+    if (drift_start < 0 || symbol < drift_start) return offset;
+    return offset + drift_per_symbol * real'(symbol - drift_start);
+  endfunction
+
   // Build the next input block of grid points, rotated by the offset
   task automatic make_block();
     for (int k = 0; k < P; k++) begin
       for (int pol = 0; pol < 2; pol++) begin
         int  a;
         int  b;
+        real point_re;
+        real point_im;
         real angle;
         real re;
         real im;
@@ -122,10 +154,19 @@ module tb_freq;
         end while (symbol_format == FMT_QAM32 && a == 5 && b == 5);
         if ($urandom_range(1, 0)) a = -a;
         if ($urandom_range(1, 0)) b = -b;
+        point_re = real'(a);
+        point_im = real'(b);
+
+        // Put a QPSK pilot at the mean symbol energy on the pilot lanes
+        if (qpsk_pilots && k % SUB_LEN == 0) begin
+          point_re = a < 0 ? -pilot_level : pilot_level;
+          point_im = b < 0 ? -pilot_level : pilot_level;
+        end
         angle = TWO_PI * (offset * real'(symbol_index + k) + block_step * real'(block_count) +
-                          burst_phase + burst_offset * real'(k) + start_phase + 0.1 * pol);
-        re = (a * $cos(angle) - b * $sin(angle)) * grid * level_gain * burst_gain;
-        im = (a * $sin(angle) + b * $cos(angle)) * grid * level_gain * burst_gain;
+                          burst_phase + burst_offset * real'(k) + start_phase + 0.1 * pol +
+                          drift_phase(symbol_index + k));
+        re = (point_re * $cos(angle) - point_im * $sin(angle)) * grid * level_gain * burst_gain;
+        im = (point_re * $sin(angle) + point_im * $cos(angle)) * grid * level_gain * burst_gain;
         re = re + noise * gauss();
         im = im + noise * gauss();
         if (pol == 0) begin
@@ -258,6 +299,139 @@ module tb_freq;
   real tolerance;
   int  blocks;
 
+  // Drift case figures of the specification, in units of F
+  localparam int DRIFT_KC = 6;
+  localparam int DRIFT_KP = 1;
+  localparam int DRIFT_KI = 3;
+  localparam int DRIFT_SETTLE_UPDATES = 128;
+  localparam int DRIFT_JUDGE_UPDATES = 32;
+  localparam real DRIFT_SETTLED_LAG = 16.0;
+  localparam real DRIFT_PEAK_UPDATES = 7.0;
+
+  // Wander bounds of the specification, densest format of each build
+  localparam real WANDER_BOUND_QAM64 = 256.0;
+  localparam real WANDER_BOUND_QAM32 = 430.0;
+  localparam int WANDER_SETTLE_UPDATES = 48;
+  localparam int WANDER_JUDGE_UPDATES = 384;
+
+  // Rms of the word against the carrier in the hold phase, QPSK pilots among the data
+  task automatic run_wander();
+    int  update_blocks;
+    real bound;
+    real error;
+    real square_sum;
+    real mean_sum;
+    int  count;
+    real rms;
+    update_blocks = 1 << DRIFT_KC;
+    bound = symbol_format == FMT_QAM64 ? WANDER_BOUND_QAM64 :
+        symbol_format == FMT_QAM32 ? WANDER_BOUND_QAM32 : 0.0;
+    if (bound == 0.0) begin
+      errors++;
+      $display("no wander bound for %s", format_name);
+      return;
+    end
+    set_gains(DRIFT_KC, DRIFT_KP, DRIFT_KI);
+    reg_stg_cfg[CFG_FMT_LSB+:2] = 2'(symbol_format);
+    eq_tag = '0;
+    eq_tag[TAG_VALID] = 1'b1;
+    eq_tag[TAG_ALIGNED] = 1'b1;
+    eq_tag[TAG_COMMIT] = 1'b1;
+    tick(0);
+    eq_tag[TAG_COMMIT] = 1'b0;
+    seq_frq_mode = FRQ_MODE_TRACK;
+
+    // Pull in from a zero word and settle
+    for (int b = 0; b < WANDER_SETTLE_UPDATES * update_blocks; b++) begin
+      if (b % (16 * update_blocks) == 0) $display("settle block %0d, frq_est %0d", b, $signed(frq_est));
+      tick(0);
+    end
+
+    // Measure the word against the carrier
+    square_sum = 0.0;
+    mean_sum = 0.0;
+    count = 0;
+    for (int b = 0; b < WANDER_JUDGE_UPDATES * update_blocks; b++) begin
+      error = offset * 16777216.0 - real'($signed(frq_est));
+      square_sum += error * error;
+      mean_sum += error;
+      count++;
+      if (b % (64 * update_blocks) == 0)
+        $display("hold block %0d, frq_est %0d, error %.1f units", b, $signed(frq_est), error);
+      tick(0);
+    end
+    rms = $sqrt(square_sum / real'(count));
+    $display("wander %.1f units rms over %0d updates, mean %.1f, %s at Es/N0 %.1f dB, bound %.1f",
+             rms, WANDER_JUDGE_UPDATES, mean_sum / real'(count), format_name, esn0_db, bound);
+    if (rms > bound) begin
+      errors++;
+      $display("wander above the bound of the specification");
+    end
+  endtask
+
+  // Carrier drift from the end of the pull-in, then the settled lag
+  task automatic run_drift();
+    int  update_blocks;
+    int  judge_from;
+    real per_update;
+    real lag;
+    real peak;
+    real lag_sum;
+    int  lag_count;
+    update_blocks = 1 << DRIFT_KC;
+    set_gains(DRIFT_KC, DRIFT_KP, DRIFT_KI);
+    eq_tag[TAG_ALIGNED] = 1'b1;
+    eq_tag[TAG_COMMIT]  = 1'b1;
+    tick(0);
+    eq_tag[TAG_COMMIT] = 1'b0;
+    seq_frq_mode = FRQ_MODE_TRACK;
+
+    // Pull in for twice the 8 updates, then start the drift
+    for (int b = 0; b < 16 * update_blocks; b++) tick(0);
+    drift_per_symbol = drift_rate / ((real'(P) * 480.0e6) ** 2);
+    per_update = drift_per_symbol * real'(update_blocks * P) * 16777216.0;
+    drift_start = symbol_index;
+    $display("drift of %.3e Hz/s from frq_est %0d, %.2f units of F per update", drift_rate,
+             $signed(frq_est), per_update);
+
+    // Follow the lag of the word against the carrier over the drift
+    peak = 0.0;
+    lag_sum = 0.0;
+    lag_count = 0;
+    judge_from = DRIFT_SETTLE_UPDATES * update_blocks;
+    blocks = (DRIFT_SETTLE_UPDATES + DRIFT_JUDGE_UPDATES) * update_blocks;
+    for (int b = 0; b < blocks; b++) begin
+      lag = carrier_offset(symbol_index) * 16777216.0 - real'($signed(frq_est));
+      if (lag > peak) peak = lag;
+      if (-lag > peak) peak = -lag;
+      if (b >= judge_from) begin
+        lag_sum += lag;
+        lag_count++;
+      end
+      if (b % (16 * update_blocks) == 0)
+        $display("drift block %0d, frq_est %0d, lag %.1f units", b, $signed(frq_est), lag);
+      tick(0);
+    end
+
+    // Judge the settled lag and the peak of the transient
+    lag = lag_sum / real'(lag_count);
+    $display("mean lag %.2f units over the last %0d updates (limit %.1f), peak %.1f units, %.2f updates of drift (limit %.1f)",
+             lag, DRIFT_JUDGE_UPDATES, DRIFT_SETTLED_LAG, peak, peak / per_update,
+             DRIFT_PEAK_UPDATES);
+    if (lag > DRIFT_SETTLED_LAG || -lag > DRIFT_SETTLED_LAG) begin
+      errors++;
+      $display("settled lag outside %.1f units", DRIFT_SETTLED_LAG);
+    end
+    if (peak > DRIFT_PEAK_UPDATES * per_update) begin
+      errors++;
+      $display("transient lag above %.1f updates of drift", DRIFT_PEAK_UPDATES);
+    end
+    if (per_update * real'(1 << DRIFT_KI) < 4.0 * DRIFT_SETTLED_LAG) begin
+      errors++;
+      $display("drift too slow to tell a second-order loop from a first-order one");
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
@@ -266,6 +440,8 @@ module tb_freq;
     void'($value$plusargs("step=%f", block_step));
     void'($value$plusargs("format=%s", format_name));
     void'($value$plusargs("gain=%f", level_gain));
+    void'($value$plusargs("drift=%f", drift_rate));
+    void'($value$plusargs("esn0=%f", esn0_db));
     case (format_name)
       "qam16": begin
         symbol_format = FMT_QAM16;
@@ -289,6 +465,13 @@ module tb_freq;
       end
     endcase
     process::self().srandom(seed);
+
+    // Set the noise from Es/N0 and the pilot level from the mean energy of the format
+    pilot_level = $sqrt(real'(format_energy(symbol_format)) / 2.0);
+    if (esn0_db >= 0.0)
+      noise = grid * level_gain *
+          $sqrt(real'(format_energy(symbol_format)) / (2.0 * (10.0 ** (esn0_db / 10.0))));
+    qpsk_pilots = test_name == "wander";
     model = msl_freq_model_new(P);
     $display("tb_freq: P = %0d, test %s, seed %0d, offset %f, %s at gain %f", P, test_name, seed,
              offset, format_name, level_gain);
@@ -300,7 +483,9 @@ module tb_freq;
     eq_tag = '0;
     repeat (3) tick(1);
 
-    if (test_name == "random") begin
+    if (test_name == "wander") begin
+      run_wander();
+    end else if (test_name == "random") begin
       // Random tags, modes and gains, checked against the model
       blocks = 6000;
       for (int b = 0; b < blocks; b++) begin
@@ -346,6 +531,8 @@ module tb_freq;
         $display("coarse estimate off by more than %f", tolerance);
       end
 
+      if (test_name == "drift") run_drift();
+
       if (test_name == "track" || test_name == "steps") begin
         // Track on aligned blocks, with a phase step at every block boundary in the steps test
         eq_tag[TAG_ALIGNED] = 1'b1;
@@ -384,10 +571,11 @@ module tb_freq;
           end
         end
 
-        // A clipped residual of 32QAM moves the word by at most 8192 >> KI in hold
+        // A clipped residual of 32QAM moves the word by at most 8192 >> KI in hold, plus the
+        // drift word, which the two windows the burst can reach raise by 8192 >> (2 KI + 2) each
         if (test_name == "steps") begin
-          $display("largest word move after the burst %0d, clip limit 2048", largest_move);
-          if (largest_move > 2048) begin
+          $display("largest word move after the burst %0d, clip limit 2304", largest_move);
+          if (largest_move > 2304) begin
             errors++;
             $display("word moved by more than the clipped residual allows");
           end
