@@ -212,3 +212,58 @@ requirements and the changed design.
        mode, so the pin holds the taps during the pull-in. The boundary pair
        sees the pin's dither as noise, which the specification states.
      - ``freq_steps_p32``, ``top_taps_p32``
+   * - Drift integrator, every pilot of a window zero or small (a signal
+       dropout of 64 blocks or more): the estimator sum is zero and the
+       CORDIC returns 0.277 turn, so each such QPSK hold window steps the
+       word by 4,095 units and D by 128 units per update in one direction.
+       Sixteen windows wind D to its limit, a false lock 131,072 units away.
+       The same angle in COARSE sets F outside the range.
+     - high
+     - Open, listed in the known issues. The fix is to treat a sum below a
+       magnitude threshold as no result. The angle of a zero sum is also the
+       behaviour of the first-order loop before the drift integrator.
+     - not yet covered
+   * - Drift integrator, KC committed from 10 to 6 while tracking a drift of
+       1e12 Hz/s in the large build: D counts units per update, so the drift
+       applied grows 16 times and the lag peaks at 3,460 units (6,924 small).
+     - high
+     - Open, listed in the known issues. The specification tells you to
+       change KC only while the unit is not tracking. The fix is to rescale
+       D by the change of KC at the commit.
+     - not yet covered
+   * - KI at the ends of its field: unstable at KI = 0 with KC of 5 or less,
+       a steady bias of about 2^(2 KI - 7) units from the truncating shifts
+       from KI = 8, and a runaway to the clamp once the clip bound is at or
+       below 2^KI.
+     - medium
+     - The specification limits KI to 2 to 6 and KC to 6 or more while
+       tracking. Rounding the steps to nearest is not made.
+     - ``freq_drift_*``, ``freq_wander_*`` at KI = 3
+   * - Pull-in with KC of 5 or less: the 35-cycle latency is more than half a
+       window, and a hand-over at 65,000 units enters hold at 12,923 units
+       (KC = 4).
+     - medium
+     - The specification limits KC to 6 or more while tracking.
+     - ``freq_steps_*`` at KC = 6
+   * - A saturation burst straddling two pull-in windows moves the word by
+       64,226 units, because the pull-in is not clipped, and the next reading
+       can alias to a false lock.
+     - medium
+     - Open, listed in the known issues.
+     - not yet covered
+   * - Small build, a drift of 1e12 Hz/s at every relock: a COARSE result
+       clears D and the pull-in does not learn it, so the lag peaks near
+       490 units for about 36 updates, above the 256-unit bound.
+     - medium
+     - The transient is the specified second-order step response and is
+       listed. The drift the bound holds through a relock is 1.0e12 Hz/s
+       large and 0.5e12 Hz/s small.
+     - ``freq_drift_small``
+   * - Hand-over at the range edge leaves 260 to 297 units after the eight
+       pull-in updates, not about 220, and a HOLD with a learnt drift longer
+       than about 240 us (large) or 120 us (small) leaves the lag beyond the
+       pull-in range. The old-word share of a window is 34/N, not 35/N.
+     - low
+     - Listed. The sequencer passes through HOLD only on a relock through the
+       frame step.
+     - ``make acquisition``

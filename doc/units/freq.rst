@@ -401,6 +401,19 @@ You should keep the phase margin above 45 degrees, which rules out KI = 2
 with KC = 4. The drift integrator raises the rms of the word against pilot
 noise by 12% over a first-order loop with the same KI.
 
+The loop is specified for KI from 2 to 6 and for KC of 6 or more while it
+tracks. Outside that range the loop is not designed to work. At KI = 0 the
+phase margin falls to 21 degrees at KC = 6 and the loop is unstable at
+KC = 5 or less. From KI = 8 the truncating shifts bias the steady residual
+by about 2^(2 KI - 7) units, beyond the 256-unit bound. At KC = 5 or less the
+latency spans more than half a window, so the pull-in no longer halves the
+residual at each update. You should also change KC only while the unit is
+not tracking (for example together with a format change that the sequencer
+follows with a new cold start, or before the frequency step of the
+acquisition order). D counts units of F per update, so a KC committed while
+a drift is learnt scales the drift it applies by the ratio of the old and
+new window lengths until D has learnt the drift again.
+
 Tracking performance
 --------------------
 
