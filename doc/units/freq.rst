@@ -315,7 +315,7 @@ per symbol). In HOLD, F, Fi and D keep their values. ``frq_est`` shows F.
 
 The clip limits r to the range -B to B - 1, where the bound B depends on the
 format (``FMT``) as shown below. The largest move of F in one hold update is
-(B >> KI) + |D >> 8|, and one update moves D by at most B 2^(6 - 2 KI) units
+(B >> KI) + abs(D >> 8), and one update moves D by at most B 2^-(2 KI + 2) units
 of F per update (128 at KI = 3 for QPSK).
 
 .. list-table::
