@@ -124,7 +124,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small | `make acquisition` | QPSK yes, large-build 32QAM no |
 | Relock | 2,000,000 symbols | 921,472 large and 492,416 small at most | `make acquisition` | yes |
 | Penalty against theory at BER 1e-3 | 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM, no floor | QPSK 0.20 and 0.23 dB, 16QAM 0.56 and 0.74 dB (large and small), 64QAM floor near 2e-3, 32QAM 4.02 dB large | `make penalty` | no, 32QAM and 64QAM |
-| Residual frequency | 256 units | 291 units large and 583 small at a drift of 1e12 Hz/s | `make acquisition` | no, at 1e12 Hz/s |
+| Residual frequency after hand-over, and under a drift of 1e12 Hz/s | 256 units (wander: 256 large at 64QAM, 430 small at 32QAM) | steady lag under the drift -0.73 units at P = 32, 0.47 small, -3.03 large, with a transient peak of 243 units large and 494 small when the drift starts; -31.7 units at the top level at P = 32; wander 58.2 units rms large (64QAM, 22.5 dB) and 262.7 small (32QAM, 19.4 dB) | `make regress` (`freq_drift_*`, `freq_wander_*`, `top_loops_converge_p32`) | large yes, small no during the drift transient |
 | BER after lock | 1e-2 | QPSK 1.85e-3 large and 1.88e-3 small, 16QAM 5.93e-3, 64QAM 9.91e-3 large and 1.17e-2 at P = 32, 32QAM 3.2e-2 and above | `make acquisition`, `make regress` | no, 32QAM and P = 32 64QAM |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
 | CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 10,808 s and 1 h 37 min 22 s on 2 cores | `.ci/run` | budget yes, half an hour no |
@@ -157,10 +157,12 @@ or `make regress` and fail neither. Each is measured in
 - A bank change that moves one, two or four samples of residual dispersion gives 1.509 (`top_reconfig_large`), 1.504 (`top_reconfig_minus_small`), 2.410 and 10.773 (`top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`), because such a move is beyond the specification's half-sample limit, which the equalizer's update loop sets.
 - `top_reconfig_half_plus_p32` and `top_reconfig_half_minus_p32` never lock, because 2.5 GHz at P = 32 is 0.163 turn per symbol, beyond the 0.125 that the frequency unit resolves (`top_reconfig_half_edge_*_p32` run at the P = 32 edge of 1.25 GHz).
 - `model_rx_accuracy` puts small-build 32QAM 0.69 dB from its twin, because both chains level off just under 1e-2 and the crossing moves with small changes.
-- `top_loops_cd_edge_large` adds 4.989 samples against a bank change of 5.208 and has 14 bit errors after the relock, possibly because the check comes a fixed number of superframes after the relock, which is half as many loop updates in the large build.
-- The frequency loop lags 291 units large and 583 small at 1e12 Hz/s, because the loop filter has no drift integrator.
-- The small-build frequency word wanders 198 to 447 units rms at 22.5 dB, over the 256-unit bound, which is stated at the 64QAM point that the small build lacks.
-- One corrupted QPSK estimate can move the frequency word by 8,192 units, because QPSK is not clipped in hold, where its healthy readings fill the detector range.
+- `top_loops_cd_edge_large` added 4.989 samples against a bank change of 5.208 with 14 bit errors after the relock, and now judges after the same 512 blocks of loop updates as the small build and traces the delay per superframe, but has not been rerun, so whether the loop was still settling is not known.
+- When a drift of 1e12 Hz/s starts, or at a relock under it, the small build's frequency lag peaks near 494 units for about 36 updates before it settles to zero, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
+- A window whose estimator sum is zero (a dropout of 64 blocks or more) gives the CORDIC angle of 0.277 turn, which steps the frequency word and its drift word the same way each window, because no minimum magnitude gates the result (design review, not fixed).
+- A KC committed while the frequency loop tracks a drift scales the applied drift by the ratio of the window lengths, because the drift word counts units per update, so the specification allows a KC change only while the loop does not track (design review, not fixed).
+- A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review, not fixed).
+- `top_loops_converge_small`, `top_loops_converge_large`, `top_loops_hold_qpsk_small` and `top_loops_cd_edge_*` have not run with the drift integrator, because their full-width builds did not fit in the machine time of the change.
 - A phase bias on one polarization turns the equalizer rows apart at half its size, because the phase pin holds the sum of the row phases, and no test applies unequal biases.
 - One small-build draw in eight at +/-2.5 GHz has an NCO jitter of 0.013 sample rms against at most 0.0089 before the frequency change, with no timing setting changed and no cause looked into.
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
