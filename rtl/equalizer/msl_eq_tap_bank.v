@@ -78,7 +78,15 @@ module msl_eq_tap_bank (
         /* verilator lint_off UNUSEDSIGNAL */
         wire signed [2*W_TAP-1:0] product;
         /* verilator lint_on UNUSEDSIGNAL */
-        reg [W_ACC-1:0] own_scaled;
+        wire [W_ACC-1:0] scaled;
+        wire over;
+        wire under;
+        wire in_range;
+        wire [W_ACC-1:0] saturated;
+        wire take_own;
+        wire take_partner;
+        reg [W_ACC-1:0] acc_other;
+        wire [W_ACC-1:0] acc_d;
 
         // Subtract the step and saturate
         assign diff = $signed(
@@ -96,30 +104,40 @@ module msl_eq_tap_bank (
         // The row swap selects between scaled words, which gives the same result as scaling the
         // swapped word because both rows use one gain, and keeps the swap out of the multiplier.
         assign product = $signed(acc[W_ACC-1-:W_TAP]) * $signed(gain_copy);
+        assign scaled = {product[2*W_TAP-3:0], 2'b00};
 
-        // Saturate on the tap limits
+        // Check the tap limits
         // The limits of the gain decide saturation from the tap alone, in parallel with the
         // multiply, because the top product bits arrive last. They hold only for a positive gain.
+        assign over = $signed(acc[W_ACC-1-:W_TAP]) > tap_max;
+        assign under = $signed(acc[W_ACC-1-:W_TAP]) < tap_min;
+        assign in_range = !over && !under;
+        assign saturated = over ? {1'b0, {(W_ACC - 1) {1'b1}}} : {1'b1, {(W_ACC - 1) {1'b0}}};
+
+        // Select the product late
+        // The product enters the register through one AND-OR level, with every select and the
+        // other sources settled beside the multiply, because a mux chain after it misses timing.
+        assign take_own = !init && rescale && !swap && in_range;
+        assign take_partner = !init && rescale && swap && g_word[SWAP_WORD].g_part[part].in_range;
+
         always @(*) begin
-          if ($signed(acc[W_ACC-1-:W_TAP]) > tap_max) own_scaled = {1'b0, {(W_ACC - 1) {1'b1}}};
-          else if ($signed(acc[W_ACC-1-:W_TAP]) < tap_min)
-            own_scaled = {1'b1, {(W_ACC - 1) {1'b0}}};
-          else own_scaled = {product[2*W_TAP-3:0], 2'b00};
+          if (init) acc_other = (part == 0) ? START : {W_ACC{1'b0}};
+          else if (rescale && swap)
+            acc_other = g_word[SWAP_WORD].g_part[part].in_range ?
+                {W_ACC{1'b0}} : g_word[SWAP_WORD].g_part[part].saturated;
+          else if (rescale) acc_other = in_range ? {W_ACC{1'b0}} : saturated;
+          else if (swap) acc_other = g_word[SWAP_WORD].g_part[part].acc;
+          else if (upd_en) acc_other = acc_next;
+          else acc_other = acc;
         end
 
-        // Start, scale, swap or update
+        assign acc_d = ({W_ACC{take_own}} & scaled) |
+            ({W_ACC{take_partner}} & g_word[SWAP_WORD].g_part[part].scaled) | acc_other;
+
+        // Load the accumulator
         always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            acc <= (part == 0) ? START : {W_ACC{1'b0}};
-          end else if (init) begin
-            acc <= (part == 0) ? START : {W_ACC{1'b0}};
-          end else if (rescale) begin
-            acc <= swap ? g_word[SWAP_WORD].g_part[part].own_scaled : own_scaled;
-          end else if (swap) begin
-            acc <= g_word[SWAP_WORD].g_part[part].acc;
-          end else if (upd_en) begin
-            acc <= acc_next;
-          end
+          if (!rst_n) acc <= (part == 0) ? START : {W_ACC{1'b0}};
+          else acc <= acc_d;
         end
 
         assign taps[(2*word+part)*W_TAP+:W_TAP] = acc[W_ACC-1-:W_TAP];
