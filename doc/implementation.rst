@@ -1010,6 +1010,11 @@ of earlier runs are fixed.
      - -393.1
      - Each word of the bank registers its own copy of the format gain and of its saturation limits, and the row swap follows the multiply, so the gain broadcast, the swap select and the overflow test leave the multiply cycle. A bound assertion checks that the gain and limits are stable in the cycle before every rescale.
      - 11.7
+   * - Small
+     - ``msl_eq_tap_bank``
+     - -14.5
+     - Every source of the tap register but the product (start value, saturated word, partner word, update, hold) and both product selects are formed beside the multiply, so the product reaches the flop through one AND-OR level (timed with ``--top msl_eq_tap_bank``, 131,409 cells small and 179,343 large, +93.9 ps large).
+     - 87.4
    * - Both
      - ``msl_freq_quartic`` with ring windows
      - -68.6
