@@ -71,6 +71,9 @@ struct msl_channel {
   int slips_sent;
   double slip_phase[2];
 
+  /* Phase ramp of Y against X */
+  double y_drift;
+
   /* Pilot errors sent */
   long long pilots_sent;
   long long pilot_errors[2];
@@ -411,6 +414,8 @@ int msl_channel_set(msl_channel_t *ch, const char *name, double value) {
   else if (!strcmp(name, "pilot_error_pols")) c->pilot_error_pols = (int)value;
   else if (!strcmp(name, "slip_at")) c->slip_at = (long long)value;
   else if (!strcmp(name, "slip_pols")) c->slip_pols = (int)value;
+  else if (!strcmp(name, "y_carrier_phase")) c->y_carrier_phase = value;
+  else if (!strcmp(name, "y_carrier_hz")) c->y_carrier_hz = value;
   else if (!strcmp(name, "slip_turn")) {
     if (ch->slip_count >= MSL_CHANNEL_SLIPS) return -1;
     ch->slip_symbol[ch->slip_count] = c->slip_at;
@@ -494,6 +499,7 @@ static void produce_chunk(msl_channel_t *ch) {
   double fs = 2.0 * ch->cfg.symbol_rate;
   double cfo_step = 2.0 * M_PI * ch->cfg.cfo_hz / fs;
   double pn_sigma = sqrt(2.0 * M_PI * ch->cfg.linewidth_hz / fs);
+  double y_step = 2.0 * M_PI * ch->cfg.y_carrier_hz / fs;
   static double out_re[2][FILTER_CHUNK], out_im[2][FILTER_CHUNK];
 
   /* Shift history and append upsampled symbols */
@@ -531,7 +537,7 @@ static void produce_chunk(msl_channel_t *ch) {
     }
   }
 
-  /* Step the phase of each polarization at its scheduled symbols */
+  /* Step the phase of each polarization at its scheduled symbols, and turn Y against X */
   for (n = 0; n < FILTER_CHUNK; n++) {
     long long at = ch->filtered_end + n;
     for (k = 0; k < ch->slip_count; k++) {
@@ -542,11 +548,16 @@ static void produce_chunk(msl_channel_t *ch) {
       }
     }
     for (pol = 0; pol < 2; pol++) {
-      double sc = cos(ch->slip_phase[pol]), sn = sin(ch->slip_phase[pol]);
+      double phase = ch->slip_phase[pol];
       double re = out_re[pol][n], im = out_im[pol][n];
+      double sc, sn;
+      if (pol == 1) phase += ch->cfg.y_carrier_phase + ch->y_drift;
+      sc = cos(phase);
+      sn = sin(phase);
       out_re[pol][n] = re * sc - im * sn;
       out_im[pol][n] = re * sn + im * sc;
     }
+    if (at >= 0) ch->y_drift = fmod(ch->y_drift + y_step, 2.0 * M_PI);
   }
 
   /* Rotate polarization, then mix with the receiver LO */
