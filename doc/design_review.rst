@@ -197,8 +197,11 @@ requirements and the changed design.
    * - The pin holds the sum of the two row phases, so a phase bias on one
        polarization only turns the rows apart at half its size.
      - low
-     - Open, listed in the known issues.
-     - not yet covered
+     - None in the design. A static bias of 0.3 rad and ramps of 2.93e-6 and
+       2.44e-5 turn per symbol on Y only keep both rows and their difference
+       within 0.049 rad per interval, but the faster ramp moves the rows
+       apart by 0.008 to 0.025 rad per interval, which is listed.
+     - ``top_taps_ybias_*``, ``top_taps_yramp_*``, ``top_taps_yramp_edge_*``
    * - The determinant sign stage of the pin adds 34-bit words, over one
        32-bit add per stage.
      - low

@@ -1621,6 +1621,24 @@ the spread of one run.
        the small build and 0.0117 in the large build (limit 0.1), with no
        steady direction.
      - ``top_taps_p32``, ``top_taps_small``, ``top_taps_large``
+   * - Tap rows with the Y polarization turned against X by the channel,
+       QPSK at 10 dB, +1 GHz, acceptance phase noise: a static 0.3 rad
+       (``ybias``), a ramp of 2.93e-6 turn per symbol (``yramp``) and one of
+       2.44e-5 turn per symbol (``yramp_edge``, about 205 units of residual
+       on each polarization). Each interval also judges the turn of row Y
+       against row X, the interval BER against the first interval (1.5
+       times plus 3 sigma of both counts) and the BER of the run against the
+       format budget plus 3 sigma.
+     - Largest turn per interval 0.0273 rad for a row and 0.0492 rad between
+       the rows over the nine cases (limit 0.1), BER 1.20e-3 to 1.33e-3 with
+       the worst interval at 1.43e-3 (budget 2.52e-3, theory 7.83e-4), no
+       loss of lock, every LLR equal to the model. With ``yramp_edge`` the
+       rows move apart in one direction in 6 or 7 of 8 intervals, by 0.025
+       (P = 32), 0.012 (small) and 0.008 rad (large) per interval on
+       average. The channel with both new settings at zero gives the same
+       output as before, checked by a hash of 3,000 blocks and by
+       ``top_taps_p32``.
+     - ``top_taps_ybias_*``, ``top_taps_yramp_*``, ``top_taps_yramp_edge_*``
    * - Registers at the top level
      - Every register of the map through the C header, the PSLVERR cases,
        interrupt set, mask and clear, and an access in the first cycle after

@@ -126,6 +126,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | Penalty against theory at BER 1e-3 | 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM, no floor | QPSK 0.20 and 0.23 dB, 16QAM 0.56 and 0.74 dB (large and small), 64QAM floor near 2e-3, 32QAM 4.02 dB large | `make penalty` | no, 32QAM and 64QAM |
 | Residual frequency after hand-over, and under a drift of 1e12 Hz/s | 256 units (wander: 256 large at 64QAM, 430 small at 32QAM) | steady lag under the drift -0.73 units at P = 32, 0.47 small, -3.03 large, with a transient peak of 243 units large and 494 small when the drift starts; -31.7 units at the top level at P = 32; wander 58.2 units rms large (64QAM, 22.5 dB) and 262.7 small (32QAM, 19.4 dB) | `make regress` (`freq_drift_*`, `freq_wander_*`, `top_loops_converge_p32`) | large yes, small no during the drift transient |
 | BER after lock | 1e-2 | QPSK 1.85e-3 large and 1.88e-3 small, 16QAM 5.93e-3, 64QAM 9.91e-3 large and 1.17e-2 at P = 32, 32QAM 3.2e-2 and above | `make acquisition`, `make regress` | no, 32QAM and P = 32 64QAM |
+| Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
 | CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 10,808 s and 1 h 37 min 22 s on 2 cores | `.ci/run` | budget yes, half an hour no |
 
@@ -163,7 +164,7 @@ or `make regress` and fail neither. Each is measured in
 - A KC committed while the frequency loop tracks a drift scales the applied drift by the ratio of the window lengths, because the drift word counts units per update, so the specification allows a KC change only while the loop does not track (design review, not fixed).
 - A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review, not fixed).
 - `top_loops_converge_small`, `top_loops_converge_large`, `top_loops_hold_qpsk_small` and `top_loops_cd_edge_*` have not run with the drift integrator, because their full-width builds did not fit in the machine time of the change.
-- A phase bias on one polarization turns the equalizer rows apart at half its size, because the phase pin holds the sum of the row phases, and no test applies unequal biases.
+- Under a Y-only carrier ramp of 2.44e-5 turn per symbol the two tap rows drift apart by 0.008 to 0.025 rad per 131,072 symbols (limit 0.1 per interval), because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - One small-build draw in eight at +/-2.5 GHz has an NCO jitter of 0.013 sample rms against at most 0.0089 before the frequency change, with no timing setting changed and no cause looked into.
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
 - The CI run fits its budget by only 192 s, measured before the commit-chain proof (about 35 s) joined, and no 8-core run of the present tree was made, so its 8-core time is not known.
