@@ -22,6 +22,18 @@ function automatic real format_budget_db(input int format);
   return format <= 1 ? 1.0 : 1.5;
 endfunction
 
+// Frequency averaging while a dense format is acquired, as the frequency unit asks, and the
+// recommended value that is committed again once the receiver is locked
+localparam int FORMAT_TRACK_KC = 6;
+
+function automatic int format_acquire_kc(input int format);
+  case (format)
+    1, 3: return 8;
+    2: return 10;
+    default: return FORMAT_TRACK_KC;
+  endcase
+endfunction
+
 // Blocks of decision-directed operation after lock before scoring. The equalizer adapts once
 // per block whatever P is, and the QPSK error rate at P = 32 stops falling after about 4,000
 // blocks.
@@ -129,13 +141,45 @@ task automatic report_scores(input string label);
            tb_ber_value(rtl_score, "beats"));
 endtask
 
+// Commit the recommended KC two superframes ahead and wait until it has passed the output
+task automatic commit_track_kc();
+  int sf, status, value;
+  longint start = cycle;
+
+  // Clear the done flag of the programming commit, then arm the new gains
+  apb_write(tb_reg("IRQ_STATUS"), tb_reg("IRQ_COMMIT_DONE"));
+  apb_write(tb_reg("CFG_FRQ"), FORMAT_TRACK_KC | (1 << 8) | (3 << 16));
+  apb_read(tb_reg("SF_COUNT"), sf);
+  apb_write(tb_reg("COMMIT_SF"), sf + 2);
+  apb_read(tb_reg("COMMIT_STATUS"), status);
+  if ((status & tb_reg("COMMIT_STATUS_PENDING")) == 0)
+    finish(1'b0, $sformatf("KC commit for superframe %0d not pending (status %h)", sf + 2, status));
+  $display("[%0d] KC %0d armed for superframe %0d", cycle, FORMAT_TRACK_KC, sf + 2);
+
+  // Wait for the commit tag at the output
+  do begin
+    repeat (32) @(posedge clk);
+    apb_read(tb_reg("IRQ_STATUS"), status);
+    if ((status & tb_reg("IRQ_COMMIT_DONE")) == 0 && cycle - start > 4 * BLOCKS_PER_SF + 600)
+      finish(1'b0, $sformatf("KC commit not done after %0d cycles (IRQ_STATUS %h)", cycle - start,
+                             status));
+  end while ((status & tb_reg("IRQ_COMMIT_DONE")) == 0);
+
+  // Check what the units loaded
+  apb_read(tb_reg("CFG_FRQ") + tb_reg("STG_OFFSET"), value);
+  if (value != (FORMAT_TRACK_KC | (1 << 8) | (3 << 16)))
+    finish(1'b0, $sformatf("staged CFG_FRQ reads %h after the KC commit", value));
+  $display("[%0d] tracking with KC %0d", cycle, FORMAT_TRACK_KC);
+endtask
+
 // One format from cold start, every boundary and LLR against the model, BER of both
 task automatic run_formats();
   string  name;
   int     format;
   int     settle_blocks;
+  int     acquire_kc;
   real    esn0_db;
-  longint release_cycle, lock_cycle, target, next_report;
+  longint release_cycle, lock_cycle, settle_cycle, target, next_report;
   longint bits, errors, unmatched, model_bits, model_errors, model_unmatched;
   longint latency_min, latency_max, latency_count, first_min, first_max;
   longint model_latency_min, model_latency_max;
@@ -153,12 +197,15 @@ task automatic run_formats();
   format = format_code(name);
   if (format < 0) finish(1'b0, {"unknown format ", name});
   if (!FMT_SUPPORT[format]) finish(1'b0, {name, " is not supported by this build"});
+  acquire_kc = format_acquire_kc(format);
+  void'($value$plusargs("kc=%d", acquire_kc));
+  if (acquire_kc < 0 || acquire_kc > 31) finish(1'b0, "+kc out of its field");
   bits_per_symbol = format == 0 ? 2 : (format == 1 ? 4 : (format == 2 ? 5 : 6));
   budget_db = format_budget_db(format);
   theory = tb_ber_theory(format, esn0_db);
   theory_limit = tb_ber_theory(format, esn0_db - budget_db);
-  $display("[%0d] format %s, Es/N0 %.2f dB, Wiener phase noise %.0f kHz, A = 96", cycle, name,
-           esn0_db, ACCEPT_LINEWIDTH_HZ / 1.0e3);
+  $display("[%0d] format %s, Es/N0 %.2f dB, Wiener phase noise %.0f kHz, A = 96, KC %0d until lock and %0d after",
+           cycle, name, esn0_db, ACCEPT_LINEWIDTH_HZ / 1.0e3, acquire_kc, FORMAT_TRACK_KC);
   $display("[%0d] AWGN theory BER %.3e, budget %.1f dB, theory %.3e at %.2f dB, %0d blocks to settle, %0d superframes to score",
            cycle, theory, budget_db, theory_limit, esn0_db - budget_db, settle_blocks, superframes);
 
@@ -172,11 +219,15 @@ task automatic run_formats();
   channel_on = 1'b1;
   reset_all();
   release_cycle = cycle - 8;
-  program_receiver(format, 0.0, real'(FORMAT_BANK_DELAY));
+  program_receiver(format, 0.0, real'(FORMAT_BANK_DELAY), acquire_kc);
   wait_lock(FORMAT_LOCK_LIMIT - (cycle - release_cycle));
   lock_cycle = cycle;
   $display("[%0d] first LLR beat %0d symbols after reset release (limit 2,000,000)", cycle,
            (lock_cycle - release_cycle) * P);
+
+  // Return to the tracking KC
+  if (acquire_kc != FORMAT_TRACK_KC) commit_track_kc();
+  settle_cycle = cycle;
 
   // Let the equalizer and the carrier loop settle
   target = beats_checked + longint'(settle_blocks);
@@ -188,9 +239,9 @@ task automatic run_formats();
                beats_checked, tb_ber_value(ber, "errors"), tb_ber_value(ber, "bits"));
       next_report += BLOCKS_PER_SF;
     end
-    if (cycle - lock_cycle > longint'(settle_blocks) + 4 * BLOCKS_PER_SF)
-      finish(1'b0, $sformatf("only %0d beats in %0d cycles after lock", beats_checked,
-                             cycle - lock_cycle));
+    if (cycle - settle_cycle > longint'(settle_blocks) + 4 * BLOCKS_PER_SF)
+      finish(1'b0, $sformatf("only %0d beats in %0d cycles of settling", beats_checked,
+                             cycle - settle_cycle));
   end
 
   // Take the signal delay into the latency count, then score both streams
@@ -206,9 +257,9 @@ task automatic run_formats();
       report_scores($sformatf("superframe %0d", next_report / BLOCKS_PER_SF));
       next_report += BLOCKS_PER_SF;
     end
-    if (cycle - lock_cycle > longint'(settle_blocks) + longint'(superframes + 8) * BLOCKS_PER_SF)
-      finish(1'b0, $sformatf("only %0d beats scored in %0d cycles after lock",
-                             tb_ber_value(rtl_score, "beats"), cycle - lock_cycle));
+    if (cycle - settle_cycle > longint'(settle_blocks) + longint'(superframes + 8) * BLOCKS_PER_SF)
+      finish(1'b0, $sformatf("only %0d beats scored in %0d cycles of settling and scoring",
+                             tb_ber_value(rtl_score, "beats"), cycle - settle_cycle));
   end
   @(negedge clk);
   score_on = 1'b0;

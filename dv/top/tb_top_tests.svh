@@ -29,7 +29,7 @@ endtask
 
 // Flat dispersion bank, gains, labels and short sequencer steps, then apply and start
 task automatic program_receiver(input int format, input real bank_cd = 0.0,
-                                input real bank_delay = 0.0);
+                                input real bank_delay = 0.0, input int frq_kc = 6);
   int coef[NFFT];
   int value;
   int timing_dwell;
@@ -60,7 +60,7 @@ task automatic program_receiver(input int format, input real bank_cd = 0.0,
   tb_ber_delay(ber, ING_SKEW + 1);
   apb_write(tb_reg("CFG_TIM"), 2 | (0 << 8));
   apb_write(tb_reg("CFG_EQ"), 7 | (9 << 8) | (8 << 16));
-  apb_write(tb_reg("CFG_FRQ"), 6 | (1 << 8) | (3 << 16));
+  apb_write(tb_reg("CFG_FRQ"), frq_kc | (1 << 8) | (3 << 16));
   apb_write(tb_reg("CFG_DMP_SCALE"), 16 | (16 << 8) | (16 << 16) | (16 << 24));
   apb_write(tb_reg("FRM_LOSS"), 4);
 
