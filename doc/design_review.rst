@@ -230,9 +230,9 @@ requirements and the changed design.
        1e12 Hz/s in the large build: D counts units per update, so the drift
        applied grows 16 times and the lag peaks at 3,460 units (6,924 small).
      - high
-     - Open, listed in the known issues. The specification tells you to
-       change KC only while the unit is not tracking. The fix is to rescale
-       D by the change of KC at the commit.
+     - Open, listed in the known issues. The specification states the
+       transient. The fix is to rescale D by the change of KC at the
+       commit.
      - not yet covered
    * - KI at the ends of its field: unstable at KI = 0 with KC of 5 or less,
        a steady bias of about 2^(2 KI - 7) units from the truncating shifts

@@ -407,12 +407,14 @@ phase margin falls to 21 degrees at KC = 6 and the loop is unstable at
 KC = 5 or less. From KI = 8 the truncating shifts bias the steady residual
 by about 2^(2 KI - 7) units, beyond the 256-unit bound. At KC = 5 or less the
 latency spans more than half a window, so the pull-in no longer halves the
-residual at each update. You should also change KC only while the unit is
-not tracking (for example together with a format change that the sequencer
-follows with a new cold start, or before the frequency step of the
-acquisition order). D counts units of F per update, so a KC committed while
-a drift is learnt scales the drift it applies by the ratio of the old and
-new window lengths until D has learnt the drift again.
+residual at each update. D counts units of F per update, so a KC committed
+while the unit tracks scales the drift that D applies by the ratio of the new
+and old window lengths until D has learnt the drift again. Under a static
+offset D holds only noise and the change has no visible effect, which is the
+case of the return from the acquisition KC of a dense format to 6 after
+lock. Under a drift of 1e12 Hz/s a change from 10 to 6 leaves a lag of up to
+3,460 units (large) for about 12 us, so you should make such a change while
+the carrier drift is small.
 
 Tracking performance
 --------------------
