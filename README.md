@@ -119,11 +119,11 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | ADC-to-LLR latency | 600 cycles | 134 large, 129 small, 125 at P = 32 | `make test`, `make regress` | yes |
 | RTL against the C model | bit-exact | every LLR and unit boundary equal in every test | `make test`, `make regress` | yes |
 | Model against its floating-point twin at BER 1e-2, equalizer to LLRs | 0.3 dB | 0.21 dB at most, every format of both builds, but 0.69 dB for small-build 32QAM in `model_rx_accuracy` | `make accuracy`, `make regress` | no, small-build 32QAM |
-| Whole chain from the ADC against its twin at BER 1e-2 | 0.3 dB | QPSK and large-build 16QAM within 0.03 dB, small-build 32QAM does not reach 1e-2, three cases not rerun | `make accuracy` | no, small-build 32QAM |
+| Whole chain from the ADC against its twin at BER 1e-2 | 0.3 dB | QPSK and 16QAM of both builds within 0.06 dB; large-build 64QAM 0.38 dB with the default channel draw and 0.03 dB with another; 32QAM unmeasured (small: neither chain reaches 1e-2 by 21 dB, large: no lock of the twin) | `make accuracy` | no, 32QAM and large-build 64QAM |
 | Reconfiguration, BER after the boundary over steady state | 1.5, lock kept | format 0.695 to 1.239, window 0.927 to 0.990, bank change of half a sample (the specification's limit) 0.979 to 1.262 at 0 and +/-2.5 GHz in the small and large builds, no loss of lock | `make regress` (`top_reconfig_*`, `top_reconfig_half_*`, `top_switch_*`) | yes |
 | Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small | `make acquisition` | QPSK yes, large-build 32QAM no |
 | Relock | 2,000,000 symbols | 921,472 large and 492,416 small at most | `make acquisition` | yes |
-| Penalty against theory at BER 1e-3 | 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM, no floor | QPSK 0.20 and 0.23 dB, 16QAM 0.56 and 0.74 dB (large and small), 64QAM floor near 2e-3, 32QAM 4.02 dB large | `make penalty` | no, 32QAM and 64QAM |
+| Penalty against theory at BER 1e-3 on AWGN and 200 kHz phase noise | 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM, no floor | QPSK 0.20 and 0.23 dB, 16QAM 0.49 and 0.74 dB (large and small), each below 1e-5 without a floor; 64QAM 1.49 dB at 1e-2 with a floor near 2.2e-3; 32QAM 4.02 dB large and 1e-3 not reached small | `make penalty` | no, 32QAM and 64QAM |
 | Residual frequency after hand-over, and under a drift of 1e12 Hz/s | 256 units (wander: 256 large at 64QAM, 430 small at 32QAM) | steady lag under the drift -0.73 units at P = 32, 0.47 small, -3.03 large, with a transient peak of 243 units large and 494 small when the drift starts; -31.7 units at the top level at P = 32; wander 58.2 units rms large (64QAM, 22.5 dB) and 262.7 small (32QAM, 19.4 dB) | `make regress` (`freq_drift_*`, `freq_wander_*`, `top_loops_converge_p32`) | large yes, small no during the drift transient |
 | BER after lock | 1e-2 | QPSK 1.85e-3 large and 1.88e-3 small, 16QAM 5.93e-3, 64QAM 9.91e-3 large and 1.17e-2 at P = 32, 32QAM 3.2e-2 and above | `make acquisition`, `make regress` | no, 32QAM and P = 32 64QAM |
 | Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
@@ -150,14 +150,16 @@ or `make regress` and fail neither. Each is measured in
 `doc/verification.rst` under "Known failures in detail".
 
 - 64QAM levels off between 1e-3 and 2.2e-3 on the acceptance channel and misses its 1.5 dB budget, because of the self-noise of the single-stage phase estimate (`make penalty`, `top_fmt_qam64_p32`, `top_fmt_qam64_large`, `top_acquire_qam64_p32`).
-- 32QAM is 4.02 dB from theory at 1e-3 and runs above 1e-2 after lock at the top level, because its phase estimate rests on the inner ring, one symbol in eight (`make penalty`, `top_fmt_qam32_large`, `top_acquire_qam32_p32`, `top_acquire_qam32_small`).
+- 32QAM is 4.02 dB from theory at 1e-3 (large) and levels off above it (small), with 5 to 6 degrees rms of phase error at 20 dB in the fixed model and its twin alike, because the three-bit lift leaves the estimate on the inner ring, about 12 symbols per polarization in an A = 96 window; a decision-directed second estimate would bring it to 1.03 dB (large) and 1.74 dB (small) at 1e-2 but departs from the single-stage reference circuit (`make penalty`, `top_fmt_qam32_p32` at 4.33 dB, `top_fmt_qam32_small` at 4.13 dB, `top_acquire_qam32_p32`, `top_acquire_qam32_small`).
 - Large-build 32QAM finds no lock within 2,000,000 symbols at +/-2.5 GHz in `make acquisition` and runs at 0.146 after lock in `top_acquire_qam32_large`, because the coarse word is 47,000 to 65,000 units off and no retry fits.
-- `top_fmt_qam16_large`, `top_fmt_qam32_p32` and `top_fmt_qam32_small` find no lock, because the formats flow of the testbench acquires with KC 6 where the frequency unit asks for KC 8 or 10 (a testbench fault).
+- `top_fmt_qam32_large` locks at 1,949,440 symbols with KC 10 and loses the frame about 250 cycles later, in the large-build 32QAM cold start of the item above, because the 32QAM phase estimate leaves a BER near 0.2 while it settles.
 - The monitor's EVM SNR reads 2.5 to 2.8 dB low for 32QAM against 2.0 dB allowed, because of the 32QAM phase-estimate error, and QPSK at 8 dB reads up to 0.53 dB high against 0.5 dB (`top_monitor_p32`, `top_monitor_small`, `top_monitor_large`).
 - After a commit from QPSK to 32QAM, 14 symbols of the first 32QAM superframe carry bit errors on a noise-free channel in `top_slip_switch_small`, for a cause not found yet, and `top_slip_switch_large` has not been rerun.
 - A bank change that moves one, two or four samples of residual dispersion gives 1.509 (`top_reconfig_large`), 1.504 (`top_reconfig_minus_small`), 2.410 and 10.773 (`top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`), because such a move is beyond the specification's half-sample limit, which the equalizer's update loop sets.
 - `top_reconfig_half_plus_p32` and `top_reconfig_half_minus_p32` never lock, because 2.5 GHz at P = 32 is 0.163 turn per symbol, beyond the 0.125 that the frequency unit resolves (`top_reconfig_half_edge_*_p32` run at the P = 32 edge of 1.25 GHz).
 - `model_rx_accuracy` puts small-build 32QAM 0.69 dB from its twin, because both chains level off just under 1e-2 and the crossing moves with small changes.
+- Large-build 64QAM is 0.38 dB from its twin in the whole chain with the default channel draw (0.03 dB with another), because both curves are flat near 1e-2 (`make accuracy`).
+- The small build's equalizer output has an MER about 0.8 dB below the large build's on AWGN at 35 dB, with every stage replaced by its twin too, and the cause (11 against 15 taps or the block-LMS averaging) is not isolated.
 - `top_loops_cd_edge_large` added 4.989 samples against a bank change of 5.208 with 14 bit errors after the relock, and now judges after the same 512 blocks of loop updates as the small build and traces the delay per superframe, but has not been rerun, so whether the loop was still settling is not known.
 - When a drift of 1e12 Hz/s starts, or at a relock under it, the small build's frequency lag peaks near 494 units for about 36 updates before it settles to zero, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
 - A window whose estimator sum is zero (a dropout of 64 blocks or more) gives the CORDIC angle of 0.277 turn, which steps the frequency word and its drift word the same way each window, because no minimum magnitude gates the result (design review, not fixed).
