@@ -88,7 +88,7 @@ make lint elab formal test mutants
 | `make accuracy` | The fixed-point receiver model against its floating-point twin, both builds, from the equalizer input and as the whole chain from the ADC, with SciPy's erfc theory |
 | `make penalty` | The penalty of the whole receiver model against AWGN theory at BER 1e-3 and 1e-2, every format of each build, with one stage at a time made ideal |
 | `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds, with the spread over channel draws (`DRAWS`, 8 by default) and the interpolator against an ideal fractional delay |
-| `make synth` | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
+| `make synth` | Yosys synthesis of every unique module onto ASAP7 and OpenSTA timing at 480 MHz |
 | `make pnr` | The OpenROAD flow on ASAP7 for the modules of `syn/pnr/blocks.list`, one at a time, with setup and hold at the slow and fast corners (outside CI, needs `FLOW_HOME`) |
 | `make coverage` | Verilator line, branch and cover point coverage of the CI tier (or of the tests in `TEST`), merged and reported for the files of `rtl/`, outside `.ci/run` |
 | `make gate` | Flat ASAP7 netlists of the `GATE_UNITS` at P = 32 (`ctrl frame` by default), each taken through reset from X in Icarus, and `top_e2e_p32` in Verilator with the `GATE_TOP` netlists (`ctrl` by default) in place of their RTL |
@@ -128,7 +128,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | BER after lock | 1e-2 | QPSK 1.85e-3 large and 1.88e-3 small, 16QAM 5.93e-3, 64QAM 9.91e-3 large and 1.17e-2 at P = 32, 32QAM 3.2e-2 and above | `make acquisition`, `make regress` | no, 32QAM and P = 32 64QAM |
 | Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
-| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 10,808 s and 1 h 37 min 22 s on 2 cores | `.ci/run` | budget yes, half an hour no |
+| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 10,808 s and 1 h 37 min 22 s on 2 cores (before this tree's checker and test changes) | `.ci/run` | budget yes, half an hour no |
 
 ## Synthesis, layout and gate level
 
@@ -139,7 +139,7 @@ every figure are in `doc/implementation.rst`.
 
 | Make target | Result | Met |
 |---|---|---|
-| `make synth` | 82.3 million cells large and 32.2 million small, 15 failing paths per build in the last complete run, worst -709.0 ps on the tap rescale, +11.7 ps for the changed tap bank alone | no |
+| `make synth` | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
 | `make pnr` | 9 of the 44 lines of `syn/pnr/blocks.list`, all passing at both corners | partly |
 | `make gate` | control and frame netlists leave reset from X with every control output known, `top_e2e_p32` passes with the control netlist | partly |
 
