@@ -1382,19 +1382,72 @@ load of about 20 on 8 cores.
      - 2,885
      - 0
      - 16
+   * - ing_gs_sample
+     - ``msl_ing_gs_sample``
+     - large
+     - 2,643
+     - 326.8
+     - 788.6
+     - 12.1
+     - 1441.3
+     - 10.6
+     - 2,642
+     - 0
+     - 20
+   * - farrow_tap_adc
+     - ``msl_farrow_tap`` (W_IN 8)
+     - large
+     - 3,779
+     - 468.1
+     - 959.5
+     - 10.5
+     - 1561.7
+     - 10.9
+     - 3,844
+     - 0
+     - 21
+   * - farrow_tap_sample
+     - ``msl_farrow_tap`` (W_IN 10)
+     - large
+     - 3,882
+     - 478.3
+     - 885.2
+     - 11.2
+     - 1500.9
+     - 11.0
+     - 3,962
+     - 0
+     - 20
+   * - freq_quartic
+     - ``msl_freq_quartic``
+     - large
+     - 7,121
+     - 812.5
+     - 585.9
+     - 27.1
+     - 1394.1
+     - 14.0
+     - 6,678
+     - 0
+     - 27
 
-Every routed net of these nine layouts has its wire and none misses at either
-corner. The hold margins are small, 2.8 to 51.6 ps. The pins of each module
+The last four rows were laid out on the tree whose RTL is that of the last
+complete ``make regress``, so ``freq_quartic`` predates the registered
+rounding constants of the ring quartic (its layout is of the default
+parameter set, without ring windows). Every routed net of these thirteen
+layouts has its wire and none misses at either corner. The hold margins are
+small, 2.8 to 51.6 ps. The pins of each module
 are placed by the flow, not by its parent, so the wires between modules are
 not covered.
 
-These are 9 of the 44 lines of ``syn/pnr/blocks.list``. The other lines have
+These are 13 of the 44 lines of ``syn/pnr/blocks.list``. The other lines have
 no passing layout yet:
 
 - ``regs_apb`` stopped in clock-tree synthesis when hold repair reached the
   default limit of the flow (20% of the cells in buffers) after 145 buffers,
-  with -35.0 ps left of -52.0 ps. Its line now allows 200% and has not been
-  run again.
+  with -35.0 ps left of -52.0 ps. A second attempt with a limit of 200%
+  stopped at once, because the timing repair takes at most 100%. Its line
+  now gives 100%.
 - ``seq_small`` was stopped by a one-hour limit in detailed routing, with 446
   violations left in the second iteration, and ``seq_large`` was not run
   again.
