@@ -1652,13 +1652,14 @@ the spread of one run.
      - ``top_monitor_p32``, ``top_monitor_small``, ``top_monitor_large``
    * - QPSK and 16QAM through the whole receiver on the acceptance channel,
        after 4,096 blocks of decision-directed convergence
-     - P = 32: QPSK BER 1.21e-3 at Es/N0 10 dB (theory 7.8e-4), 16QAM
-       1.81e-3 at 17 dB (1.01 dB from theory). Small: QPSK 3.81e-3 at 9 dB
-       (0.48 dB), 16QAM 4.46e-3 at 16 dB (1.00 dB). Large: QPSK 3.28e-3 at
-       8 dB (theory 2.41e-3). RTL and model are equal bit for bit.
+     - P = 32: QPSK BER 1.21e-3 at Es/N0 10 dB (0.36 dB from theory), 16QAM
+       1.91e-3 at 17 dB (1.06 dB). Small: QPSK 3.81e-3 at 9 dB (0.48 dB),
+       16QAM 4.34e-3 at 16 dB (0.97 dB). Large: QPSK 3.28e-3 at 8 dB
+       (0.31 dB), 16QAM 3.58e-3 at 16 dB (0.74 dB). RTL and model are equal
+       bit for bit. The dense formats are in Dense formats at the top level.
      - ``top_fmt_qpsk_p32`` (``make test``), ``top_fmt_qam16_p32``,
        ``top_fmt_qpsk_small``, ``top_fmt_qam16_small``,
-       ``top_fmt_qpsk_large``
+       ``top_fmt_qpsk_large``, ``top_fmt_qam16_large``
    * - CPR fixed-point penalty against its floating-point twin
      - At most 0.09 dB at BER 1e-2, every format, A = 96, 200 kHz
      - ``model_cpr_accuracy``
@@ -3026,33 +3027,107 @@ failed. Whether this adds to the 32QAM floor was not looked into.
 306,912 at KC 10, and fails only its BER bound (3.0e-2 to 3.7e-2 at 20.1 dB
 against 1e-2, the floor above). ``top_acquire_qam32_small`` locks in 695,936
 symbols and ``top_acquire_qam32_large`` locks at +2.5 GHz, but both run
-above 1e-2 after lock. The ring-window logic misses 480 MHz by 68.6 ps in the
-small build (see Failing paths in the implementation document).
+above 1e-2 after lock.
 
 Dense formats at the top level
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-In the complete ``make regress`` of the present tree, ``top_fmt_qam16_large``
-finds no valid LLR within 2,000,000 symbols, and ``top_fmt_qam32_p32`` and
-``top_fmt_qam32_small`` find no 32QAM lock. The formats flow of the testbench
-acquires with KC 6 in every format, where ``doc/units/freq.rst`` asks for
-KC 8 (16QAM) or KC 10 (32QAM) during acquisition. Its coarse word therefore
-came 81,440 units off (16QAM, large) and 144,736 units off (32QAM, small),
-and the large build leaves no time for a second try. This testbench fault is
-not fixed yet.
+The formats flow acquires with the KC that ``doc/units/freq.rst`` asks for
+in each format (8 for 16QAM and 64QAM, 10 for 32QAM, 6 for QPSK), and after
+lock commits KC 6 two superframes ahead, checks that the commit reaches the
+output and that the staged ``CFG_FRQ`` reads 0x00030106, and then scores
+eight superframes. The bound of each run is the BER of theory at the
+specification's budget (1.0 dB for QPSK and 16QAM, 1.5 dB for 32QAM and
+64QAM) plus three standard deviations of the error count of the run. The
+small and large dense runs are at 16, 19 and 22 dB, 0.5 dB below where theory
+gives 1e-3, so the budget is checked there at a theory BER of 1.8e-3 to
+3.3e-3.
 
-``top_fmt_qam32_large`` locks and runs at 5.56e-2 at 19 dB (4.22 dB from
-theory), which is the 32QAM floor. ``top_acquire_qam16_large`` and
-``top_acquire_qam64_large`` pass, at 5.93e-3 and 9.91e-3 after lock against
-the bound of 1e-2 (theory 1.05e-3 at 16.5 and 22.5 dB).
-``top_acquire_qam32_p32`` and ``top_acquire_qam32_small`` lock and then miss
-1e-2 (3.7e-2 and 3.2e-2). ``top_acquire_qam32_large`` locks at +2.5 GHz but
-runs at 0.146 after lock, which is the large-build 32QAM cold start described
-above. Every QPSK run passes in every build, ``top_fmt_qpsk_large`` at
-3.28e-3 at 8 dB (0.31 dB from theory) after a lock at 1,923,328 symbols.
-``top_fmt_qam16_p32`` and ``top_fmt_qam16_small`` pass at 1.03 and 1.01 dB
-from theory, which is past the 1.0 dB budget but inside the allowance of the
-testbench for the count of one run.
+.. list-table:: Formats flow with the acquisition KC (``make sim``, the tree before the drift integrator)
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Symbols to lock
+     - BER (Es/N0)
+     - From theory (dB)
+     - Bound
+   * - ``top_fmt_qpsk_p32``
+     - PASS
+     - 280,128
+     - 1.207e-3 (10 dB)
+     - 0.36
+     - 3.091e-3
+   * - ``top_fmt_qam16_p32``
+     - PASS
+     - 273,600
+     - 1.905e-3 (17 dB)
+     - 1.06
+     - 2.375e-3
+   * - ``top_fmt_qam32_p32``
+     - FAIL, listed
+     - 275,776
+     - 3.713e-2 (20 dB)
+     - 4.33
+     - 6.359e-3
+   * - ``top_fmt_qam64_p32``
+     - FAIL, listed
+     - 282,304
+     - 1.027e-2 (23 dB)
+     - 3.31
+     - 3.497e-3
+   * - ``top_fmt_qam16_small``
+     - PASS
+     - 696,960
+     - 4.344e-3 (16 dB)
+     - 0.97
+     - 5.030e-3
+   * - ``top_fmt_qam32_small``
+     - FAIL, listed
+     - 1,602,176
+     - 5.372e-2 (19 dB)
+     - 4.13
+     - 1.306e-2
+   * - ``top_fmt_qam16_large``
+     - PASS
+     - 1,923,328
+     - 3.584e-3 (16 dB)
+     - 0.74
+     - 5.030e-3
+   * - ``top_fmt_qam32_large``
+     - FAIL, listed
+     - 1,949,440
+     - lost the frame after lock
+     - -
+     - -
+   * - ``top_fmt_qam64_large``
+     - FAIL, listed
+     - 1,932,032
+     - 1.187e-2 (22 dB)
+     - 2.56
+     - 6.727e-3
+
+In every run the RTL and the model agreed exactly and the latency was the
+specified 125, 129 and 134 cycles. The P = 32 and small runs used the flow
+before its settle watchdog was moved to count from the end of the KC commit
+(the large build's commit takes 250 to 280 cycles, more than the 256-cycle
+margin of the old watchdog), and the watchdog did not fire in them. The
+32QAM and 64QAM runs lock and then sit on the floors described above.
+``top_fmt_qam32_small`` needed three coarse tries (two frame timeouts).
+``top_fmt_qam32_large`` lost the frame about 244 cycles after lock, while
+the KC commit was in flight, relocked 395 cycles later with the word at
+19,904 and settled at a BER near 0.21, so its settle watchdog failed the
+run. None of these runs has been repeated with the drift integrator of the
+frequency unit.
+
+The acquisition flow gives ``top_acquire_qam16_large`` and
+``top_acquire_qam64_large`` 5.93e-3 and 9.91e-3 after lock against the bound
+of 1e-2 (theory 1.05e-3 at 16.5 and 22.5 dB). ``top_acquire_qam32_p32`` and
+``top_acquire_qam32_small`` lock and then miss 1e-2 (3.7e-2 and 3.2e-2).
+``top_acquire_qam32_large`` locks at +2.5 GHz but runs at 0.146 after lock,
+which is the large-build 32QAM cold start described above. Every QPSK run
+passes in every build, ``top_fmt_qpsk_large`` at 3.28e-3 at 8 dB (0.31 dB
+from theory) after a lock at 1,923,328 symbols.
 
 Monitor EVM SNR
 ^^^^^^^^^^^^^^^
