@@ -1574,11 +1574,31 @@ the spread of one run.
        ``top_loops_range_p32``, ``top_loops_slip_p32``,
        ``top_loops_exchanged_p32``, ``top_loops_exchanged_small``
    * - Carrier drift at the top level, P = 32, QPSK at 14 dB, +1 GHz,
-       1e12 Hz/s
-     - The word followed 4.899 of the channel's 5.067 MHz, with a largest
-       error of 1.638 MHz and 0.086 MHz after the hold. No bit error in
-       541,880 bits and no loss of lock.
+       1e12 Hz/s, with the drift integrator of the frequency loop
+     - Mean lag -31.7 units over the last 24,576 drift cycles (bound 256),
+       taken against the offset that reaches the frequency unit (the
+       channel's offset 316 units earlier, after the ingest, timing,
+       dispersion and equalizer latencies), 38.9 units in the hold, 13 bit
+       errors in 7,055,600 bits, no loss of lock, update loop 56 cycles. The
+       small and large runs have not been repeated with the integrator.
      - ``top_loops_converge_p32``
+   * - Frequency loop under a linear drift of 1e12 Hz/s at the unit, every
+       block equal to the model
+     - Mean lag -0.73 units at P = 32, 0.47 small and -3.03 large (limit
+       16), with a peak of 6.72, 6.78 and 6.67 drift steps when the drift
+       starts (limit 7), which is 494 units small and 243 units large.
+     - ``freq_drift_p32`` (``make test``), ``freq_drift_small``,
+       ``freq_drift_large``
+   * - Wander of the frequency word in hold, densest format of each build,
+       AWGN
+     - 262.7 units rms for 32QAM at 19.4 dB small (bound 430) and 58.2 for
+       64QAM at 22.5 dB large (bound 256).
+     - ``freq_wander_small``, ``freq_wander_large``
+   * - A corrupted block in QPSK hold at the top level: four ADC blocks at
+       gain 4 and Es/N0 -10 dB
+     - Largest move of the word 2,152 units (limit 8,704), 31.3 units off
+       after it, lock kept. ``top_loops_hold_qpsk_small`` has not run.
+     - ``top_loops_hold_qpsk_p32``, ``top_loops_hold_qpsk_small``
    * - Carrier step across the range with full-span dispersion, P = 32,
        -1.25 to +1.25 GHz (the small build's edge in turns per symbol)
      - Relock in 57,280 symbols without a range error. The NCO and the
