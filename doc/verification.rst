@@ -1579,9 +1579,11 @@ the spread of one run.
        taken against the offset that reaches the frequency unit (the
        channel's offset 316 units earlier, after the ingest, timing,
        dispersion and equalizer latencies), 38.9 units in the hold, 13 bit
-       errors in 7,055,600 bits, no loss of lock, update loop 56 cycles. The
-       small and large runs have not been repeated with the integrator.
-     - ``top_loops_converge_p32``
+       errors in 7,055,600 bits, no loss of lock, update loop 56 cycles.
+       Small build: -63.5 units over the drift and 19.0 in the hold, 25 bit
+       errors in 14,111,200 bits, update loop 54 cycles. The large run has
+       not been repeated with the integrator.
+     - ``top_loops_converge_p32``, ``top_loops_converge_small``
    * - Frequency loop under a linear drift of 1e12 Hz/s at the unit, every
        block equal to the model
      - Mean lag -0.73 units at P = 32, 0.47 small and -3.03 large (limit
@@ -1596,8 +1598,9 @@ the spread of one run.
      - ``freq_wander_small``, ``freq_wander_large``
    * - A corrupted block in QPSK hold at the top level: four ADC blocks at
        gain 4 and Es/N0 -10 dB
-     - Largest move of the word 2,152 units (limit 8,704), 31.3 units off
-       after it, lock kept. ``top_loops_hold_qpsk_small`` has not run.
+     - Largest move of the word 2,152 units at P = 32 and 1,508 small
+       (limit 8,704), 31.3 and -155.5 units off at the end, lock kept and no
+       bit error after it in the small build.
      - ``top_loops_hold_qpsk_p32``, ``top_loops_hold_qpsk_small``
    * - Carrier step across the range with full-span dispersion, P = 32,
        -1.25 to +1.25 GHz (the small build's edge in turns per symbol)
@@ -3298,34 +3301,41 @@ rerun outside ``make regress``.
 Frequency loop
 ^^^^^^^^^^^^^^
 
-At a carrier drift of 1e12 Hz/s the frequency loop lags by 291 units
-(2^-24 turn per symbol) in the large build and 583 in the small build, over
-the 256-unit residual bound. The bound holds up to 8.8e11 Hz/s large and
-4.4e11 Hz/s small. A drift integrator in the loop filter would remove the
-lag.
+The tracking loop now has a drift integrator, so a linear drift leaves no
+steady lag (``freq_drift_*``). When a drift of 1e12 Hz/s starts, or at a
+relock under it, the lag of the small build peaks near 494 units for about
+36 updates before it settles, above the 256-unit residual bound, because the
+second-order loop needs that long to learn the drift. The large build peaks
+at 243 units. Before the integrator the loop lagged by 291 units (large)
+and 583 (small) at that drift.
 
-In the small build the frequency word wanders by 198 to 447 units rms at
-22.5 dB, above the 256-unit bound that the specification states at the
-64QAM reference point. The small build has no 64QAM.
+The word of the small build wandered by 198 to 447 units rms at 22.5 dB at
+the top level before the integrator. The specification now bounds the
+wander of each build at its densest format, and ``freq_wander_small`` gives
+262.7 units rms for 32QAM at 19.4 dB on AWGN (bound 430).
 
-QPSK is not clipped in the hold phase of the frequency loop, because its
-healthy readings fill the detector range at its lowest Es/N0. One corrupted
-QPSK estimate can therefore still move the word by up to 8,192 units.
+QPSK is now clipped in the hold phase at 32,768 units, 3.2 times the rms of
+a healthy estimate at 7.3 dB in the small build, so one corrupted QPSK
+estimate moves the word by at most 4,096 units plus the drift step
+(``top_loops_hold_qpsk_*``: 2,152 and 1,508 units). Three findings of the
+review of the integrator are open (design review): a zero estimator sum gives
+an angle of 0.277 turn that steps the word and D the same way each window, a
+KC committed while tracking a drift scales the drift that D applies, and the
+pull-in reading is not clipped.
 
 Timing and equalizer loops
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``top_loops_cd_edge_large`` relocks after the carrier step to +2.5 GHz with
-dispersion at the full span in 91,264 symbols without a range error. The NCO
-and the sampling clock add 4.989 samples against a bank change of 5.208,
-where 0.1 is allowed, and 14 bits in 62,992 are in error after the relock.
-The same check passes at P = 32 (0.016 off) and in the small build (0.010
-off). The judgement comes a fixed number of superframes after the relock,
-which is half as many loop updates in the large build. Whether the loop has
-not settled yet or keeps an offset is not known. The full-width
-``top_loops_converge_small`` and ``top_loops_converge_large`` now pass, with
-update loops of 54 and 53 cycles as specified and the 1e12 Hz/s drift held
-with 1 and 3 bit errors.
+dispersion at the full span and now passes. Before, it was judged 4
+superframes after the relock, which is half as many loop updates as in the
+small build, and the NCO and the sampling clock had added 4.989 samples
+against a bank change of 5.208 (0.1 allowed). It is now judged after 512
+blocks of loop updates (8 superframes large, 4 small) and prints the delay
+error of every superframe: -0.087, -0.033 and +0.013 samples in superframes
+6, 7 and 8, with 5.222 samples added at the end. The loop was still
+settling, and it keeps no offset. ``top_loops_cd_edge_small`` passes at
+0.010 samples off. Both runs are on the tree with the drift integrator.
 
 In the small build one channel draw in eight at +/-2.5 GHz shows an NCO
 jitter of 0.013 sample rms, against at most 0.0089 before the frequency
