@@ -1382,6 +1382,18 @@ load of about 20 on 8 cores.
      - 2,885
      - 0
      - 16
+   * - regs_apb
+     - ``msl_regs_apb``
+     - large
+     - 471
+     - 87.0
+     - 1595.1
+     - 6.5
+     - 1830.3
+     - 15.9
+     - 900
+     - 0
+     - 5
    * - ing_gs_sample
      - ``msl_ing_gs_sample``
      - large
@@ -1431,23 +1443,19 @@ load of about 20 on 8 cores.
      - 0
      - 27
 
-The last four rows were laid out on the tree whose RTL is that of the last
-complete ``make regress``, so ``freq_quartic`` predates the registered
+The last five rows were laid out on the tree whose RTL is that of the last
+complete ``make regress``, ``regs_apb`` with the hold buffer limit at 100% of
+its cells, so ``freq_quartic`` predates the registered
 rounding constants of the ring quartic (its layout is of the default
-parameter set, without ring windows). Every routed net of these thirteen
+parameter set, without ring windows). Every routed net of these fourteen
 layouts has its wire and none misses at either corner. The hold margins are
 small, 2.8 to 51.6 ps. The pins of each module
 are placed by the flow, not by its parent, so the wires between modules are
 not covered.
 
-These are 13 of the 44 lines of ``syn/pnr/blocks.list``. The other lines have
+These are 14 of the 44 lines of ``syn/pnr/blocks.list``. The other lines have
 no passing layout yet:
 
-- ``regs_apb`` stopped in clock-tree synthesis when hold repair reached the
-  default limit of the flow (20% of the cells in buffers) after 145 buffers,
-  with -35.0 ps left of -52.0 ps. A second attempt with a limit of 200%
-  stopped at once, because the timing repair takes at most 100%. Its line
-  now gives 100%.
 - ``seq_small`` was stopped by a one-hour limit in detailed routing, with 446
   violations left in the second iteration, and ``seq_large`` was not run
   again.
