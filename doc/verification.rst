@@ -282,6 +282,19 @@ added to that list with their reasons in the README known issues, and
 ``top_loops_converge_small``, ``top_loops_converge_large`` and
 ``top_acquire_qam64_large`` passed and left it.
 
+The present tree changes the RTL of that run in three places: the drift
+integrator and QPSK clip of the frequency loop, the registered rounding
+constants of the ring quartic and the tap register select of the equalizer
+tap bank. ``make regress`` has not run on it. The tests that were rerun on
+it, or on the tree of the change alone, are named with their figures in the
+sections below: the frequency unit tests of all three builds, the equalizer
+tests at P = 32 and the small build with ``eq_gain_large``,
+``top_e2e_p32``, ``top_fmt_qpsk_p32``, ``top_loops_converge_p32`` and
+``_small``, ``top_loops_hold_qpsk_*``, ``top_loops_cd_edge_small`` and
+``_large``, ``acquire_large`` and the CI tier of ``.ci/run``. The formats,
+reconfiguration and taps runs of this tree were made before the drift
+integrator joined it.
+
 .. list-table:: Tests of the last complete ``make regress``
    :header-rows: 1
 
