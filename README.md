@@ -128,7 +128,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | BER after lock | 1e-2 | QPSK 1.85e-3 large and 1.88e-3 small, 16QAM 5.93e-3, 64QAM 9.91e-3 large and 1.17e-2 at P = 32, 32QAM 3.2e-2 and above | `make acquisition`, `make regress` | no, 32QAM and P = 32 64QAM |
 | Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
-| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 10,808 s and 1 h 37 min 22 s on 2 cores (before this tree's checker and test changes) | `.ci/run` | budget yes, half an hour no |
+| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 24 min 21 s and 4,661 processor seconds on 8 cores; 1 h 37 min 22 s and 10,808 s on 2 cores on the tree before the folded butterfly checker | `.ci/run` | yes on 8 cores, 2 cores not measured again |
 
 ## Synthesis, layout and gate level
 
@@ -168,7 +168,7 @@ or `make regress` and fail neither. Each is measured in
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the two tap rows drift apart by 0.008 to 0.025 rad per 131,072 symbols (limit 0.1 per interval), because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - One small-build draw in eight at +/-2.5 GHz has an NCO jitter of 0.013 sample rms against at most 0.0089 before the frequency change, with no timing setting changed and no cause looked into.
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
-- The CI run fits its budget by only 192 s, measured before the commit-chain proof (about 35 s) joined, and no 8-core run of the present tree was made, so its 8-core time is not known.
+- No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 42% of the budget.
 - `make coverage` has not run over the CI tier, because it would add about 4,500 processor seconds, so the 90% target and the cover points are not shown.
 - The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, because the whole run takes about an hour of a loaded machine.
 - A constant-twiddle butterfly's slack moves by up to about 130 ps, because it depends on which 32 butterflies are synthesized with it.
