@@ -122,7 +122,11 @@ object cache that the run fills itself. The butterfly checker of one folded
 bit accounts for most of the drop in run time. ``make mutants`` killed 23
 rows and found 6 equivalent, and failed on m13, whose line the tap-bank
 timing fix removed. That row has left the table, and m31 and m32 were drawn
-in its place (``dv/mutants/draw.sh 2 marsala-tap-bank-redraw``). No
+in its place (``dv/mutants/draw.sh 2 marsala-tap-bank-redraw``). Both are
+killed: m31 (``msl_regs_apb``, the APB request held low) by
+``ctrl_random_p32`` with PREADY stuck low, and m32 (``msl_demap_llr``, the
+column of a label) by ``demap_p32`` with ``a_lanes_same_setting`` of
+``msl_demap_setting_chk``. ``demap_p32`` joined the CI tier for m32. No
 two-core run of this tree was made, so the 100-minute figure on 2 cores is
 not measured again. The processor time is 42% of the budget of 11,000.
 The build table below comes from an earlier 8-core run of the tier on a
