@@ -308,7 +308,7 @@ it, or on the tree of the change alone, are named with their figures in the
 sections below: the frequency unit tests of all three builds, the equalizer
 tests at P = 32 and the small build with ``eq_gain_large``,
 ``top_e2e_p32``, ``top_fmt_qpsk_p32``, ``top_loops_converge_p32`` and
-``_small``, ``top_loops_hold_qpsk_*``, ``top_loops_cd_edge_small`` and
+``_small`` and ``_large``, ``top_loops_hold_qpsk_*``, ``top_loops_cd_edge_small`` and
 ``_large``, ``acquire_large`` and the CI tier of ``.ci/run``. The formats,
 reconfiguration and taps runs of this tree were made before the drift
 integrator joined it.
@@ -1612,9 +1612,11 @@ the spread of one run.
        dispersion and equalizer latencies), 38.9 units in the hold, 13 bit
        errors in 7,055,600 bits, no loss of lock, update loop 56 cycles.
        Small build: -63.5 units over the drift and 19.0 in the hold, 25 bit
-       errors in 14,111,200 bits, update loop 54 cycles. The large run has
-       not been repeated with the integrator.
-     - ``top_loops_converge_p32``, ``top_loops_converge_small``
+       errors in 14,111,200 bits, update loop 54 cycles. Large build: -14.4
+       units over the drift and 127.1 in the hold, 34 bit errors in
+       28,222,400 bits, update loop 53 cycles.
+     - ``top_loops_converge_p32``, ``top_loops_converge_small``,
+       ``top_loops_converge_large``
    * - Frequency loop under a linear drift of 1e12 Hz/s at the unit, every
        block equal to the model
      - Mean lag -0.73 units at P = 32, 0.47 small and -3.03 large (limit

@@ -124,7 +124,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small | `make acquisition` | QPSK yes, large-build 32QAM no |
 | Relock | 2,000,000 symbols | 921,472 large and 492,416 small at most | `make acquisition` | yes |
 | Penalty against theory at BER 1e-3 on AWGN and 200 kHz phase noise | 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM, no floor | QPSK 0.20 and 0.23 dB, 16QAM 0.49 and 0.74 dB (large and small), each below 1e-5 without a floor; 64QAM 1.49 dB at 1e-2 with a floor near 2.2e-3; 32QAM 4.02 dB large and 1e-3 not reached small | `make penalty` | no, 32QAM and 64QAM |
-| Residual frequency after hand-over, and under a drift of 1e12 Hz/s | 256 units (wander: 256 large at 64QAM, 430 small at 32QAM) | steady lag under the drift -0.73 units at P = 32, 0.47 small, -3.03 large, with a transient peak of 243 units large and 494 small when the drift starts; -31.7 units at the top level at P = 32; wander 58.2 units rms large (64QAM, 22.5 dB) and 262.7 small (32QAM, 19.4 dB) | `make regress` (`freq_drift_*`, `freq_wander_*`, `top_loops_converge_p32`) | large yes, small no during the drift transient |
+| Residual frequency after hand-over, and under a drift of 1e12 Hz/s | 256 units (wander: 256 large at 64QAM, 430 small at 32QAM) | steady lag under the drift -0.73 units at P = 32, 0.47 small, -3.03 large, with a transient peak of 243 units large and 494 small when the drift starts; -31.7, -63.5 and -14.4 units at the top level at P = 32, small and large; wander 58.2 units rms large (64QAM, 22.5 dB) and 262.7 small (32QAM, 19.4 dB) | `make regress` (`freq_drift_*`, `freq_wander_*`, `top_loops_converge_*`) | large yes, small no during the drift transient |
 | BER after lock | 1e-2 | QPSK 1.85e-3 large and 1.88e-3 small, 16QAM 5.93e-3, 64QAM 9.91e-3 large and 1.17e-2 at P = 32, 32QAM 3.2e-2 and above | `make acquisition`, `make regress` | no, 32QAM and P = 32 64QAM |
 | Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
@@ -164,7 +164,7 @@ or `make regress` and fail neither. Each is measured in
 - A window whose estimator sum is zero (a dropout of 64 blocks or more) gives the CORDIC angle of 0.277 turn, which steps the frequency word and its drift word the same way each window, because no minimum magnitude gates the result (design review, not fixed).
 - A KC committed while the frequency loop tracks a drift scales the applied drift by the ratio of the window lengths (a lag of up to 3,460 units for about 12 us at 1e12 Hz/s from KC 10 to 6), because the drift word counts units per update (design review, not fixed).
 - A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review, not fixed).
-- `top_loops_converge_large` and `top_loops_cd_edge_p32` have not run with the drift integrator, because their builds did not fit in the machine time of the change.
+- `top_loops_cd_edge_p32` and the rest of `make regress` have not run with the drift integrator, because the machine time went to the changed tests.
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the two tap rows drift apart by 0.008 to 0.025 rad per 131,072 symbols (limit 0.1 per interval), because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - One small-build draw in eight at +/-2.5 GHz has an NCO jitter of 0.013 sample rms against at most 0.0089 before the frequency change, with no timing setting changed and no cause looked into.
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
