@@ -3213,7 +3213,8 @@ found and fixed:
 corrected and counted. ``top_slip_switch_small`` (``make regress``) now
 corrects and counts every slip, but 14 symbols of the first 32QAM
 superframe after the commit carry one or two bit errors on the noise-free
-channel. ``top_slip_switch_large`` has not been rerun. Both stay in the list.
+channel. ``top_slip_switch_large`` failed in the last complete ``make regress``,
+and its cause was not looked into. Both stay in the list.
 
 Dispersion bank change
 ^^^^^^^^^^^^^^^^^^^^^^

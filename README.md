@@ -154,7 +154,7 @@ or `make regress` and fail neither. Each is measured in
 - Large-build 32QAM finds no lock within 2,000,000 symbols at +/-2.5 GHz in `make acquisition` and runs at 0.146 after lock in `top_acquire_qam32_large`, because the coarse word is 47,000 to 65,000 units off and no retry fits.
 - `top_fmt_qam32_large` locks at 1,949,440 symbols with KC 10 and loses the frame about 250 cycles later, in the large-build 32QAM cold start of the item above, because the 32QAM phase estimate leaves a BER near 0.2 while it settles.
 - The monitor's EVM SNR reads 2.5 to 2.8 dB low for 32QAM against 2.0 dB allowed, because of the 32QAM phase-estimate error, and QPSK at 8 dB reads up to 0.53 dB high against 0.5 dB (`top_monitor_p32`, `top_monitor_small`, `top_monitor_large`).
-- After a commit from QPSK to 32QAM, 14 symbols of the first 32QAM superframe carry bit errors on a noise-free channel in `top_slip_switch_small`, for a cause not found yet, and `top_slip_switch_large` has not been rerun.
+- After a commit from QPSK to 32QAM, 14 symbols of the first 32QAM superframe carry bit errors on a noise-free channel in `top_slip_switch_small`, for a cause not found yet, and `top_slip_switch_large` failed in the last complete `make regress` for a cause not looked into.
 - A bank change that moves one, two or four samples of residual dispersion gives 1.509 (`top_reconfig_large`), 1.504 (`top_reconfig_minus_small`), 2.410 and 10.773 (`top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`), because such a move is beyond the specification's half-sample limit, which the equalizer's update loop sets.
 - `top_reconfig_half_plus_p32` and `top_reconfig_half_minus_p32` never lock, because 2.5 GHz at P = 32 is 0.163 turn per symbol, beyond the 0.125 that the frequency unit resolves (`top_reconfig_half_edge_*_p32` run at the P = 32 edge of 1.25 GHz).
 - `model_rx_accuracy` puts small-build 32QAM 0.69 dB from its twin, because both chains level off just under 1e-2 and the crossing moves with small changes.
@@ -164,12 +164,12 @@ or `make regress` and fail neither. Each is measured in
 - A window whose estimator sum is zero (a dropout of 64 blocks or more) gives the CORDIC angle of 0.277 turn, which steps the frequency word and its drift word the same way each window, because no minimum magnitude gates the result (design review, not fixed).
 - A KC committed while the frequency loop tracks a drift scales the applied drift by the ratio of the window lengths (a lag of up to 3,460 units for about 12 us at 1e12 Hz/s from KC 10 to 6), because the drift word counts units per update (design review, not fixed).
 - A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review, not fixed).
-- `top_loops_cd_edge_p32` and the rest of `make regress` have not run with the drift integrator, because the machine time went to the changed tests.
+- `make regress` has not run on the present RTL, and the formats, reconfiguration and taps runs of the tables predate the drift integrator, because the machine time went to the changed tests (the tests that ran on it are named in `doc/verification.rst`).
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the two tap rows drift apart by 0.008 to 0.025 rad per 131,072 symbols (limit 0.1 per interval), because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - One small-build draw in eight at +/-2.5 GHz has an NCO jitter of 0.013 sample rms against at most 0.0089 before the frequency change, with no timing setting changed and no cause looked into.
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
 - No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 42% of the budget.
-- `make coverage` has not run over the CI tier, because it would add about 4,500 processor seconds, so the 90% target and the cover points are not shown.
+- `make coverage` has not run over the CI tier, because at its measured cost (about 4,500 processor seconds on an earlier tier) it was kept out of CI, so the 90% target and the cover points are not shown.
 - The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, because the whole run takes about an hour of a loaded machine.
 - A constant-twiddle butterfly's slack moves by up to about 130 ps, because it depends on which 32 butterflies are synthesized with it.
 - The synthesis flow cannot time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, because it models each lane by hand.
