@@ -260,7 +260,18 @@ the mode in force, mode(c), is the one used. In cycle c:
    therefore ends that count at the next contributing block.
    The accumulator is 36 bits, so it never overflows.
 
-The CORDIC result ψ (below) of a sum passed in cycle c is ready in cycle
+A sum passed to the CORDIC is strong when its index n (step 1 of the CORDIC
+below) is 10 or more. A weak sum gives no result. It sets no COARSE word,
+gives no TRACK steps and does not advance the count of TRACK results, and the
+window it ended is lost. The threshold comes from the precision of the
+CORDIC. From n = 10 the angle error stays below 160 LSB of ψ (80 units of F
+in TRACK), inside the residual bound, and it roughly doubles for each bit
+below that. A zero sum reads as ψ = 72,726 (0.277 turn) because every
+iteration takes the y ≥ 0 branch, so a signal dropout would otherwise step
+the word the same way in every window. Note that a pilot of magnitude 85 or
+less already rounds every pair product to zero.
+
+The CORDIC result ψ (below) of a strong sum passed in cycle c is ready in cycle
 c + 16 and is used only if mode(c + 16) equals the mode passed with the sum.
 
 A COARSE result sets F and the integral word Fi both to 16ψ in cycle c + 16,
@@ -296,11 +307,12 @@ c + 16, so a result taken in the cycle after the eighth already uses the hold
 row.
 
 D is a 20-bit signed word in units of 2^-8 of F per update, so it holds up to
-2,048 units per update. It learns the drift of the carrier and adds it to Fi
-at every update, which leaves no steady lag behind a linear drift. During
-the pull-in D is applied but not learnt, so a drift learnt before a HOLD is
-still followed when TRACK is entered again. Only a COARSE result and reset
-clear it.
+2,048 units per update. Because an update spans 2^min(KC, 10) blocks, D is
+rescaled whenever a commit changes that window length (see below). It learns
+the drift of the carrier and adds it to Fi at every update, which leaves no
+steady lag behind a linear drift. During the pull-in D is applied but not
+learnt, so a drift learnt before a HOLD is still followed when TRACK is
+entered again. Only a COARSE result and reset clear it.
 
 The drift gain 2^-(2 KI + 2) is tied to KI rather than given its own field.
 With a proportional gain g = 2^-KI and a drift gain g²/4 the loop stays
@@ -344,6 +356,19 @@ the format are loaded from ``reg_stg_cfg`` in the cycle a block with
 TAG_COMMIT is on the input. The accumulator and the loop filter use the
 loaded values from the next cycle on, because the estimator sums of that block
 reach them later than that in any case.
+
+When a commit in cycle c changes the window length, so that
+e = min(KC_new, 10) - min(KC_old, 10) is not zero, D is rescaled in cycle
+c + 1, the cycle in which the new KC takes effect. The rescale acts on the
+value of D after any update of that cycle (a TRACK update or the clear of a
+COARSE result), in every mode:
+
+  D ← sat_20(D · 2^e) for e > 0, D ← D >> -e for e < 0
+
+The right shift truncates like every other shift of the loop, which costs
+less than 2^-8 of a unit of F per update. The drift that D adds per symbol is
+therefore kept across the change, apart from this rounding and the
+saturation.
 
 Loop dynamics
 -------------
@@ -407,14 +432,24 @@ phase margin falls to 21 degrees at KC = 6 and the loop is unstable at
 KC = 5 or less. From KI = 8 the truncating shifts bias the steady residual
 by about 2^(2 KI - 7) units, beyond the 256-unit bound. At KC = 5 or less the
 latency spans more than half a window, so the pull-in no longer halves the
-residual at each update. D counts units of F per update, so a KC committed
-while the unit tracks scales the drift that D applies by the ratio of the new
-and old window lengths until D has learnt the drift again. Under a static
-offset D holds only noise and the change has no visible effect, which is the
-case of the return from the acquisition KC of a dense format to 6 after
-lock. Under a drift of 1e12 Hz/s a change from 10 to 6 leaves a lag of up to
-3,460 units (large) for about 12 us, so you should make such a change while
-the carrier drift is small.
+residual at each update.
+
+A KC committed while the unit tracks keeps the learnt drift, because D is
+rescaled with the window length. What remains is the lead of the word. A
+loop that updates once per window sets the word to the carrier offset at
+about the middle of the next window, so under a drift the word leads by half
+a window of drift. A change from δ1 to δ2 units of drift per update (see
+the tracking performance below) shifts the lag averaged over an update by
+about (δ1 - δ2)/2, which then decays with the time constant of the loop. The
+lag averaged over an update stays within (δ1 - δ2)/2 + 16 units. Under a
+drift of 1e12 Hz/s a change from 10 to 6 gives 273 units (large) and 546
+units (small) at the change. The small build then exceeds the residual bound
+for a few updates, so you should make such a change there while the carrier
+drift is small. Under a static offset the change has no visible
+effect, which is the case of the return from the acquisition KC of a dense
+format to 6 after lock. A left shift saturates only when the drift per new
+window exceeds 2,048 units, which at 1e12 Hz/s is never reached in either
+build (1,165 units per update in the small build at KC = 10).
 
 Tracking performance
 --------------------
@@ -557,8 +592,8 @@ Reset
 -----
 
 ``rst_n`` clears θ, F, Fa, Fi, D, the pending TRACK steps, the accumulator,
-the block count, the count of TRACK results, the registered mode (HOLD), the gains, the format and its
-pipeline, the level Lv with its accumulator, count and window edges, and
+the block count, the count of TRACK results, the pending rescale of D, the
+registered mode (HOLD), the gains, the format and its pipeline, the level Lv with its accumulator, count and window edges, and
 every tag flop in the pipeline. Data flops are not reset. An output block
 before the pipeline has filled carries the reset tag, which has TAG_VALID
 clear.

@@ -30,6 +30,7 @@ struct msl_freq_float {
   double word;
   double integral;
   double drift;
+  int window_log;
   int track_updates;
   int format;
   double acc_re;
@@ -147,6 +148,12 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
   }
   model->last_ok = valid && aligned;
 
+  /* Keep the drift per update when the window length changes */
+  if ((kc < 10 ? kc : 10) != model->window_log) {
+    model->drift = ldexp(model->drift, (kc < 10 ? kc : 10) - model->window_log);
+    model->window_log = kc < 10 ? kc : 10;
+  }
+
   if (mode != MSL_FRQ_MODE_TRACK) model->track_updates = 0;
   if (mode != MSL_FRQ_MODE_COARSE && mode != MSL_FRQ_MODE_TRACK) {
     model->acc_re = 0;
@@ -155,7 +162,11 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
   } else if (contribute) {
     model->acc_re += sum_re;
     model->acc_im += sum_im;
-    if (++model->count >= (1 << (kc < 10 ? kc : 10))) {
+    if (++model->count >= (1 << (kc < 10 ? kc : 10)) && model->acc_re == 0.0 &&
+        model->acc_im == 0.0) {
+      /* Drop a window without signal */
+      model->count = 0;
+    } else if (model->count >= (1 << (kc < 10 ? kc : 10))) {
       double angle = atan2(model->acc_im, model->acc_re) / FRQF_TURN;
       if (mode == MSL_FRQ_MODE_COARSE) {
         model->word = angle / 4.0;

@@ -19,6 +19,8 @@
 #define FRQ_DRIFT_MAX ((1 << 19) - 1)
 #define FRQ_DRIFT_MIN (-(1 << 19))
 #define FRQ_DRIFT_SHIFT_MAX 31
+#define FRQ_STRONG_BIT 10
+#define FRQ_KC_MAX 10
 
 typedef struct {
   int64_t x;
@@ -77,6 +79,7 @@ struct msl_freq_model {
   int64_t acc_y;
   int count;
   int kc;
+  int kc_change;
   int kp;
   int ki;
   int fmt;
@@ -100,6 +103,13 @@ static const int cordic_atan[16] = {32768, 19344, 10221, 5188, 2604, 1303, 652, 
                                     163,   81,    41,    20,   10,   5,    3,   1};
 
 static int64_t wrap_bits(int64_t value, int bits) { return msl_wrap(value, bits); }
+
+/* A sum is strong when its one's-complement magnitude reaches bit FRQ_STRONG_BIT. A weaker sum
+   gives no result, because the CORDIC angle of a zero or tiny sum is far from the truth. */
+static int sum_strong(int64_t x, int64_t y) {
+  uint64_t ones = (uint64_t)(x ^ (x >> 63)) | (uint64_t)(y ^ (y >> 63));
+  return (ones >> FRQ_STRONG_BIT) != 0;
+}
 
 int msl_cordic_angle(int64_t x, int64_t y, int iterations) {
   uint64_t ones = (uint64_t)(x ^ (x >> 63)) | (uint64_t)(y ^ (y >> 63));
@@ -229,6 +239,13 @@ static int clamp_drift(int64_t value) {
   return (int)value;
 }
 
+/* Rescale the drift word to a new window length, saturating a left shift and truncating a right
+   shift */
+static int rescale_drift(int drift, int change) {
+  if (change < 0) return drift >> -change;
+  return clamp_drift((int64_t)drift * ((int64_t)1 << change));
+}
+
 /* Clip a hold residual to the bound of its format */
 static int clip_residual(int r, int fmt) {
   int bound = 1 << (15 - fmt);
@@ -347,7 +364,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     model->count++;
     if (model->count >= blocks) {
       frq_result_t *slot = &model->cordic_line[slot_cordic];
-      slot->valid = 1;
+      slot->valid = sum_strong(model->acc_x, model->acc_y);
       slot->mode = model->mode;
       slot->angle = msl_cordic_angle(model->acc_x, model->acc_y, FRQ_CORDIC_ITERATIONS);
       model->acc_x = 0;
@@ -391,6 +408,10 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     }
   }
 
+  /* Rescale the drift word after its update when a new KC takes effect */
+  drift_next = rescale_drift(drift_next, model->kc_change);
+  model->kc_change = 0;
+
   /* Advance the NCO with the word of the previous cycle */
   model->theta = (model->theta + (uint32_t)((int64_t)p * model->word_applied)) & 0xffffff;
   model->word_applied = model->word;
@@ -408,7 +429,11 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
                     ? in->seq_frq_mode
                     : MSL_FRQ_MODE_HOLD;
   if ((in->eq_tag >> MSL_TAG_COMMIT) & 1) {
+    int kc_old = model->kc < FRQ_KC_MAX ? model->kc : FRQ_KC_MAX;
+    int kc_new;
     model->kc = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FRQ_KC_LSB, MSL_W_GAIN);
+    kc_new = model->kc < FRQ_KC_MAX ? model->kc : FRQ_KC_MAX;
+    model->kc_change = kc_new - kc_old;
     model->kp = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FRQ_KP_LSB, MSL_W_GAIN);
     model->ki = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FRQ_KI_LSB, MSL_W_GAIN);
     model->fmt = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FMT_LSB, 2);

@@ -15,7 +15,11 @@ module msl_freq_sva (
     input logic [16:0] frq_loop_error,
     input logic [19:0] frq_drift,
     input logic frq_step_valid,
-    input logic frq_result_taken
+    input logic frq_result_taken,
+    input logic [4:0] frq_kc_change,
+    input logic frq_dump_valid,
+    input logic frq_dump_strong,
+    input logic frq_cordic_valid
 );
 
   // Hold every check until a reset has been seen, because flops start random
@@ -92,13 +96,18 @@ module msl_freq_sva (
   a_hold_clip :
   assert property (@(posedge clk) disable iff (checks_off) frq_pull_count == 4'd8 |-> hold_inside);
 
-  // The drift word moves only with a TRACK step and clears with a coarse result
+  // The drift word moves only with a TRACK step, a coarse result or a new window length
   a_drift_on_step :
   assert property (@(posedge clk) disable iff (checks_off)
       !(frq_step_valid && frq_mode == FRQ_MODE_TRACK) &&
-      !(frq_result_taken && frq_mode == FRQ_MODE_COARSE) |=> $stable(
+      !(frq_result_taken && frq_mode == FRQ_MODE_COARSE) && frq_kc_change == 5'd0 |=> $stable(
       frq_drift
   ));
+
+  // A weak sum never enters the CORDIC pipeline as a result
+  a_weak_dropped :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_dump_valid && !frq_dump_strong |=> !frq_cordic_valid);
 
   a_coarse_clears_drift :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -121,5 +130,9 @@ bind msl_freq msl_freq_sva u_msl_freq_sva (
     .frq_loop_error  (frq_loop_error),
     .frq_drift       (frq_drift),
     .frq_step_valid  (frq_step_valid),
-    .frq_result_taken(frq_result_taken)
+    .frq_result_taken(frq_result_taken),
+    .frq_kc_change   (frq_kc_change),
+    .frq_dump_valid  (frq_result_valid[0]),
+    .frq_dump_strong (frq_dump_strong),
+    .frq_cordic_valid(frq_result_valid[1])
 );

@@ -57,6 +57,11 @@ module msl_freq (
   localparam integer W_DRIFT_STEP = W_RES + DRIFT_FRACTION;
   localparam integer W_SUM = W_NCO + 2;
   localparam [W_GAIN-1:0] MAX_DRIFT_SHIFT = 5'd31;
+  localparam integer STRONG_BIT = 10;
+  localparam integer W_KC_CHANGE = 5;
+  localparam integer W_DRIFT_WIDE = W_DRIFT + 11;
+  localparam signed [W_DRIFT_WIDE-1:0] DRIFT_WIDE_MAX = (1 <<< (W_DRIFT - 1)) - 1;
+  localparam signed [W_DRIFT_WIDE-1:0] DRIFT_WIDE_MIN = -(1 <<< (W_DRIFT - 1));
   localparam signed [W_DRIFT_STEP:0] DRIFT_MAX = (1 <<< (W_DRIFT - 1)) - 1;
   localparam signed [W_DRIFT_STEP:0] DRIFT_MIN = -(1 <<< (W_DRIFT - 1));
 
@@ -234,26 +239,42 @@ module msl_freq (
   reg signed [W_NCO:0] frq_step;
   reg signed [W_DRIFT_STEP-1:0] frq_drift_step;
   reg signed [W_DRIFT-1:0] frq_drift;
+  reg signed [W_DRIFT-1:0] frq_drift_updated;
+  reg signed [W_DRIFT-1:0] frq_drift_rescaled;
+  reg signed [W_KC_CHANGE-1:0] frq_kc_change;
+  reg [W_KC_CHANGE-1:0] frq_kc_magnitude;
+  reg signed [W_DRIFT_WIDE-1:0] frq_drift_wide;
+  wire [W_GAIN-1:0] frq_kc_loaded;
+  wire [W_GAIN-1:0] frq_kc_loaded_used;
+  wire [W_ACC-1:STRONG_BIT] frq_dump_magnitude;
+  wire frq_dump_strong;
   wire signed [W_SUM-1:0] frq_integral_sum;
   wire signed [W_DRIFT_STEP:0] frq_drift_sum;
   wire signed [W_NCO-1:0] frq_coarse_word;
   integer stage;
   integer ring_stage;
 
+  assign frq_kc_loaded = reg_stg_cfg[CFG_FRQ_KC_LSB+:W_GAIN];
+  assign frq_kc_loaded_used = (frq_kc_loaded > MAX_KC) ? MAX_KC : frq_kc_loaded;
+
   // Gains and format change with the commit block
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      frq_kc_change <= {W_KC_CHANGE{1'b0}};
       frq_kc <= {W_GAIN{1'b0}};
       frq_kp <= {W_GAIN{1'b0}};
       frq_ki <= {W_GAIN{1'b0}};
       frq_drift_shift <= 5'd2;
       frq_format <= {W_FMT{1'b0}};
     end else if (eq_tag[TAG_COMMIT]) begin
-      frq_kc <= reg_stg_cfg[CFG_FRQ_KC_LSB+:W_GAIN];
+      frq_kc_change <= frq_kc_loaded_used[W_KC_CHANGE-1:0] - frq_kc_used[W_KC_CHANGE-1:0];
+      frq_kc <= frq_kc_loaded;
       frq_kp <= reg_stg_cfg[CFG_FRQ_KP_LSB+:W_GAIN];
       frq_ki <= reg_stg_cfg[CFG_FRQ_KI_LSB+:W_GAIN];
       frq_drift_shift <= drift_shift(reg_stg_cfg[CFG_FRQ_KI_LSB+:W_GAIN]);
       frq_format <= reg_stg_cfg[CFG_FMT_LSB+:W_FMT];
+    end else begin
+      frq_kc_change <= {W_KC_CHANGE{1'b0}};
     end
   end
 
@@ -628,12 +649,20 @@ module msl_freq (
       .angle(frq_angle)
   );
 
+  // Drop a weak sum. Below bit 10 the angle error of the CORDIC passes 160 LSB and a zero sum
+  // reads as 0.277 turn, so such a window must give no result at all.
+  assign frq_dump_magnitude =
+      (frq_dump_re[W_ACC-1:STRONG_BIT] ^ {(W_ACC - STRONG_BIT) {frq_dump_re[W_ACC-1]}}) |
+      (frq_dump_im[W_ACC-1:STRONG_BIT] ^ {(W_ACC - STRONG_BIT) {frq_dump_im[W_ACC-1]}});
+  assign frq_dump_strong = |frq_dump_magnitude;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frq_result_valid[CORDIC_DELAY:1] <= {CORDIC_DELAY{1'b0}};
       frq_result_mode[2*CORDIC_DELAY+1:2] <= {(2 * CORDIC_DELAY) {1'b0}};
     end else begin
-      frq_result_valid[CORDIC_DELAY:1] <= frq_result_valid[CORDIC_DELAY-1:0];
+      frq_result_valid[1] <= frq_result_valid[0] && frq_dump_strong;
+      frq_result_valid[CORDIC_DELAY:2] <= frq_result_valid[CORDIC_DELAY-1:1];
       frq_result_mode[2*CORDIC_DELAY+1:2] <= frq_result_mode[2*CORDIC_DELAY-1:0];
     end
   end
@@ -671,23 +700,43 @@ module msl_freq (
   assign frq_drift_sum = {{(W_DRIFT_STEP + 1 - W_DRIFT) {frq_drift[W_DRIFT-1]}}, frq_drift} +
       {frq_drift_step[W_DRIFT_STEP-1], frq_drift_step};
 
+  // Update the drift word of the mode in force
+  always @(*) begin
+    frq_drift_updated = frq_drift;
+    if (frq_mode == FRQ_MODE_COARSE) begin
+      if (frq_result_taken) frq_drift_updated = {W_DRIFT{1'b0}};
+    end else if (frq_mode == FRQ_MODE_TRACK) begin
+      if (frq_step_valid) frq_drift_updated = drift_clamp(frq_drift_sum);
+    end
+  end
+
+  // Rescale the drift word to the window length of a new KC
+  always @(*) begin
+    frq_kc_magnitude = frq_kc_change[W_KC_CHANGE-1] ? -frq_kc_change : frq_kc_change;
+    frq_drift_wide = {{(W_DRIFT_WIDE - W_DRIFT) {frq_drift_updated[W_DRIFT-1]}}, frq_drift_updated};
+    if (frq_kc_change[W_KC_CHANGE-1]) frq_drift_wide = frq_drift_wide >>> frq_kc_magnitude;
+    else frq_drift_wide = frq_drift_wide <<< frq_kc_magnitude;
+    if (frq_drift_wide > DRIFT_WIDE_MAX) frq_drift_rescaled = DRIFT_MAX[W_DRIFT-1:0];
+    else if (frq_drift_wide < DRIFT_WIDE_MIN) frq_drift_rescaled = DRIFT_MIN[W_DRIFT-1:0];
+    else frq_drift_rescaled = frq_drift_wide[W_DRIFT-1:0];
+  end
+
   // Loop filter
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frq_word <= {W_NCO{1'b0}};
       frq_integral <= {W_NCO{1'b0}};
       frq_drift <= {W_DRIFT{1'b0}};
-    end else if (frq_mode == FRQ_MODE_COARSE) begin
-      if (frq_result_taken) begin
-        frq_word <= frq_coarse_word;
-        frq_integral <= frq_coarse_word;
-        frq_drift <= {W_DRIFT{1'b0}};
-      end
-    end else if (frq_mode == FRQ_MODE_TRACK) begin
-      frq_word <= frq_integral;
-      if (frq_step_valid) begin
-        frq_integral <= word_clamp(frq_integral_sum);
-        frq_drift <= drift_clamp(frq_drift_sum);
+    end else begin
+      frq_drift <= frq_drift_rescaled;
+      if (frq_mode == FRQ_MODE_COARSE) begin
+        if (frq_result_taken) begin
+          frq_word <= frq_coarse_word;
+          frq_integral <= frq_coarse_word;
+        end
+      end else if (frq_mode == FRQ_MODE_TRACK) begin
+        frq_word <= frq_integral;
+        if (frq_step_valid) frq_integral <= word_clamp(frq_integral_sum);
       end
     end
   end

@@ -432,6 +432,141 @@ module tb_freq;
     end
   endtask
 
+  // Dropout case figures, in updates of the recommended KC
+  localparam int DROPOUT_UPDATES = 20;
+  localparam int DROPOUT_SETTLE_UPDATES = 32;
+  localparam int DROPOUT_FLUSH_BLOCKS = 2 * (1 << DRIFT_KC) + 40;
+  localparam int DROPOUT_RELOCK_UPDATES = 32;
+  localparam real RESIDUAL_BOUND = 256.0;
+
+  // Settle in hold, zero every input symbol, then check that the loop stood still and relocks
+  task automatic run_dropout();
+    int update_blocks;
+    int frozen_word;
+    int frozen_drift;
+    int moves;
+    real error;
+    update_blocks = 1 << DRIFT_KC;
+    set_gains(DRIFT_KC, DRIFT_KP, DRIFT_KI);
+    eq_tag[TAG_ALIGNED] = 1'b1;
+    eq_tag[TAG_COMMIT]  = 1'b1;
+    tick(0);
+    eq_tag[TAG_COMMIT] = 1'b0;
+    seq_frq_mode = FRQ_MODE_TRACK;
+
+    // Settle well past the pull-in
+    for (int b = 0; b < DROPOUT_SETTLE_UPDATES * update_blocks; b++) tick(0);
+    $display("dropout of %0d updates from frq_est %0d, drift word %0d", DROPOUT_UPDATES,
+             $signed(frq_est), $signed(dut.frq_drift));
+
+    // Zero the input and let the windows in flight finish
+    burst_gain = 0.0;
+    for (int b = 0; b < DROPOUT_FLUSH_BLOCKS; b++) tick(0);
+    frozen_word = $signed(frq_est);
+    frozen_drift = $signed(dut.frq_drift);
+
+    // Check that no empty window moves the word or the drift word
+    moves = 0;
+    for (int b = DROPOUT_FLUSH_BLOCKS; b < DROPOUT_UPDATES * update_blocks; b++) begin
+      if ($signed(frq_est) != frozen_word || $signed(dut.frq_drift) != frozen_drift) moves++;
+      if (b % (4 * update_blocks) == 0)
+        $display("dropout block %0d, frq_est %0d, drift word %0d", b, $signed(frq_est),
+                 $signed(dut.frq_drift));
+      tick(0);
+    end
+    $display("%0d dropout blocks with the word or the drift word moved", moves);
+    if (moves != 0) begin
+      errors++;
+      $display("loop moved on windows without signal");
+    end
+
+    // Restore the signal and check the residual
+    burst_gain = 1.0;
+    for (int b = 0; b < DROPOUT_RELOCK_UPDATES * update_blocks; b++) tick(0);
+    error = offset * 16777216.0 - real'($signed(frq_est));
+    $display("after the dropout frq_est %0d, error %.1f units (bound %.1f)", $signed(frq_est),
+             error, RESIDUAL_BOUND);
+    if (error > RESIDUAL_BOUND || -error > RESIDUAL_BOUND) begin
+      errors++;
+      $display("residual outside the bound after the dropout");
+    end
+  endtask
+
+  // KC change case figures
+  localparam int KC_CHANGE_FROM = 8;
+  localparam int KC_CHANGE_SETTLE_UPDATES = 160;
+  localparam int KC_CHANGE_JUDGE_UPDATES = 128;
+
+  // Track a drift at one KC, commit the recommended KC and follow the lag averaged over an update
+  task automatic run_kc_change();
+    int  update_blocks;
+    real per_update;
+    real lag;
+    real lag_sum;
+    real worst;
+    real old_per_update;
+    real limit;
+    update_blocks = 1 << KC_CHANGE_FROM;
+    set_gains(KC_CHANGE_FROM, DRIFT_KP, DRIFT_KI);
+    eq_tag[TAG_ALIGNED] = 1'b1;
+    eq_tag[TAG_COMMIT]  = 1'b1;
+    tick(0);
+    eq_tag[TAG_COMMIT] = 1'b0;
+    seq_frq_mode = FRQ_MODE_TRACK;
+
+    // Pull in, then settle on the drift
+    for (int b = 0; b < 16 * update_blocks; b++) tick(0);
+    drift_per_symbol = drift_rate / ((real'(P) * 480.0e6) ** 2);
+    drift_start = symbol_index;
+    lag_sum = 0.0;
+    for (int b = 0; b < KC_CHANGE_SETTLE_UPDATES * update_blocks; b++) begin
+      if (b % (32 * update_blocks) == 0)
+        $display("drift block %0d at KC %0d, frq_est %0d, drift word %0d", b, KC_CHANGE_FROM,
+                 $signed(frq_est), $signed(dut.frq_drift));
+      if (b >= (KC_CHANGE_SETTLE_UPDATES - 1) * update_blocks)
+        lag_sum += carrier_offset(symbol_index) * 16777216.0 - real'($signed(frq_est));
+      tick(0);
+    end
+    $display("mean lag %.1f units over the last update at KC %0d", lag_sum / real'(update_blocks),
+             KC_CHANGE_FROM);
+
+    // Commit the new KC in mid-window
+    set_gains(DRIFT_KC, DRIFT_KP, DRIFT_KI);
+    for (int b = 0; b < update_blocks / 3; b++) tick(0);
+    $display("commit KC %0d, drift word %0d", DRIFT_KC, $signed(dut.frq_drift));
+    eq_tag[TAG_COMMIT] = 1'b1;
+    tick(0);
+    eq_tag[TAG_COMMIT] = 1'b0;
+    $display("drift word %0d after the commit", $signed(dut.frq_drift));
+
+    // Allow the shift of the half-window lead and the settled lag
+    old_per_update = drift_per_symbol * real'(update_blocks * P) * 16777216.0;
+    update_blocks = 1 << DRIFT_KC;
+    per_update = drift_per_symbol * real'(update_blocks * P) * 16777216.0;
+    limit = (old_per_update - per_update) / 2.0 + DRIFT_SETTLED_LAG;
+
+    // Average the lag over every run of one window length
+    worst = 0.0;
+    for (int update = 0; update < KC_CHANGE_JUDGE_UPDATES; update++) begin
+      lag_sum = 0.0;
+      for (int b = 0; b < update_blocks; b++) begin
+        lag_sum += carrier_offset(symbol_index) * 16777216.0 - real'($signed(frq_est));
+        tick(0);
+      end
+      lag = lag_sum / real'(update_blocks);
+      if (lag > worst) worst = lag;
+      if (-lag > worst) worst = -lag;
+      if (update % 8 == 0 || update < 4)
+        $display("update %0d after the commit, mean lag %.1f units", update, lag);
+    end
+    $display("worst mean lag %.1f units after the commit (limit %.1f), drift %.2f then %.2f units per update",
+             worst, limit, old_per_update, per_update);
+    if (worst > limit) begin
+      errors++;
+      $display("lag above the half-window shift and the settled bound");
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
@@ -532,6 +667,8 @@ module tb_freq;
       end
 
       if (test_name == "drift") run_drift();
+      if (test_name == "dropout") run_dropout();
+      if (test_name == "kc_change") run_kc_change();
 
       if (test_name == "track" || test_name == "steps") begin
         // Track on aligned blocks, with a phase step at every block boundary in the steps test
