@@ -222,18 +222,20 @@ requirements and the changed design.
        Sixteen windows wind D to its limit, a false lock 131,072 units away.
        The same angle in COARSE sets F outside the range.
      - high
-     - Open, listed in the known issues. The fix is to treat a sum below a
-       magnitude threshold as no result. The angle of a zero sum is also the
-       behaviour of the first-order loop before the drift integrator.
-     - not yet covered
+     - A sum whose highest set bit is below bit 10 gives no result (no
+       COARSE word, no TRACK steps, no pull-in count). At bit 10 the CORDIC
+       is within 152 LSB of the angle, about 76 units of F, and every bit
+       lower doubles the error.
+     - ``freq_dropout_p32`` (``make test``), ``freq_dropout_small``
    * - Drift integrator, KC committed from 10 to 6 while tracking a drift of
        1e12 Hz/s in the large build: D counts units per update, so the drift
        applied grows 16 times and the lag peaks at 3,460 units (6,924 small).
      - high
-     - Open, listed in the known issues. The specification states the
-       transient. The fix is to rescale D by the change of KC at the
-       commit.
-     - not yet covered
+     - D is shifted by the change of min(KC, 10) in the cycle the new KC
+       takes effect, after that cycle's own update. A lag of about half the
+       change of the drift per update remains, because the word runs half a
+       window ahead of the carrier, and the specification bounds it.
+     - ``freq_kc_change_p32``, ``freq_kc_change_small``
    * - KI at the ends of its field: unstable at KI = 0 with KC of 5 or less,
        a steady bias of about 2^(2 KI - 7) units from the truncating shifts
        from KI = 8, and a runaway to the clamp once the clip bound is at or

@@ -3352,10 +3352,17 @@ QPSK is now clipped in the hold phase at 32,768 units, 3.2 times the rms of
 a healthy estimate at 7.3 dB in the small build, so one corrupted QPSK
 estimate moves the word by at most 4,096 units plus the drift step
 (``top_loops_hold_qpsk_*``: 2,152 and 1,508 units). Three findings of the
-review of the integrator are open (design review): a zero estimator sum gives
-an angle of 0.277 turn that steps the word and D the same way each window, a
-KC committed while tracking a drift scales the drift that D applies, and the
-pull-in reading is not clipped.
+review of the integrator were open: a zero estimator sum gave an angle of
+0.277 turn that stepped the word and D the same way each window, a KC
+committed while tracking a drift scaled the drift that D applies, and the
+pull-in reading is not clipped. The first two are fixed: a window whose sum
+has no set bit at or above bit 10 gives no result (``freq_dropout_*``: with
+the input zeroed for 20 updates in hold neither the word nor D moves, where
+the design before the fix ended 142,364 units off), and a KC change rescales
+D (``freq_kc_change_*``: the worst lag after KC 8 to 6 under 1e12 Hz/s is
+198.4 units at P = 32 and 107.9 small against bounds of 234.5 and 125.2,
+where the design before the fix reached 2,736.5). ``msl_freq`` with both
+fixes has 263.0 ps of slack in both builds (``--top msl_freq``, 90 s).
 
 Timing and equalizer loops
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

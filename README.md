@@ -161,8 +161,6 @@ or `make regress` and fail neither. Each is measured in
 - Large-build 64QAM is 0.38 dB from its twin in the whole chain with the default channel draw (0.03 dB with another), because both curves are flat near 1e-2 (`make accuracy`).
 - The small build's equalizer output has an MER about 0.8 dB below the large build's on AWGN at 35 dB, with every stage replaced by its twin too, and the cause (11 against 15 taps or the block-LMS averaging) is not isolated.
 - When a drift of 1e12 Hz/s starts, or at a relock under it, the small build's frequency lag peaks near 494 units for about 36 updates before it settles to zero, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
-- A window whose estimator sum is zero (a dropout of 64 blocks or more) gives the CORDIC angle of 0.277 turn, which steps the frequency word and its drift word the same way each window, because no minimum magnitude gates the result (design review, not fixed).
-- A KC committed while the frequency loop tracks a drift scales the applied drift by the ratio of the window lengths (a lag of up to 3,460 units for about 12 us at 1e12 Hz/s from KC 10 to 6), because the drift word counts units per update (design review, not fixed).
 - A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review, not fixed).
 - `make regress` has not run on the present RTL, and the formats, reconfiguration and taps runs of the tables predate the drift integrator, because the machine time went to the changed tests (the tests that ran on it are named in `doc/verification.rst`).
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the two tap rows drift apart by 0.008 to 0.025 rad per 131,072 symbols (limit 0.1 per interval), because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
