@@ -1430,6 +1430,18 @@ load of about 20 on 8 cores.
      - 3,962
      - 0
      - 20
+   * - cordic_freq
+     - ``msl_cordic`` (W_IN 36, N_IT 14)
+     - large
+     - 6,829
+     - 943.5
+     - 1061.7
+     - 37.3
+     - 1601.5
+     - 19.2
+     - 6,605
+     - 0
+     - 22
    * - freq_quartic
      - ``msl_freq_quartic``
      - large
@@ -1443,17 +1455,17 @@ load of about 20 on 8 cores.
      - 0
      - 27
 
-The last five rows were laid out on the tree whose RTL is that of the last
+The last six rows were laid out on the tree whose RTL is that of the last
 complete ``make regress``, ``regs_apb`` with the hold buffer limit at 100% of
 its cells, so ``freq_quartic`` predates the registered
 rounding constants of the ring quartic (its layout is of the default
-parameter set, without ring windows). Every routed net of these fourteen
+parameter set, without ring windows). Every routed net of these fifteen
 layouts has its wire and none misses at either corner. The hold margins are
 small, 2.8 to 51.6 ps. The pins of each module
 are placed by the flow, not by its parent, so the wires between modules are
 not covered.
 
-These are 14 of the 44 lines of ``syn/pnr/blocks.list``. The other lines have
+These are 15 of the 44 lines of ``syn/pnr/blocks.list``. The other lines have
 no passing layout yet:
 
 - ``seq_small`` was stopped by a one-hour limit in detailed routing, with 446

@@ -140,7 +140,7 @@ every figure are in `doc/implementation.rst`.
 | Make target | Result | Met |
 |---|---|---|
 | `make synth` | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
-| `make pnr` | 14 of the 44 lines of `syn/pnr/blocks.list`, all passing at both corners | partly |
+| `make pnr` | 15 of the 44 lines of `syn/pnr/blocks.list`, all passing at both corners | partly |
 | `make gate` | control and frame netlists leave reset from X with every control output known, `top_e2e_p32` passes with the control netlist | partly |
 
 ## Known issues
@@ -171,7 +171,7 @@ or `make regress` and fail neither. Each is measured in
 - The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, because the whole run takes about an hour of a loaded machine.
 - A constant-twiddle butterfly's slack moves by up to about 130 ps, because it depends on which 32 butterflies are synthesized with it.
 - The synthesis flow cannot time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, because it models each lane by hand.
-- `make pnr` has no passing layout for 30 of its 44 lines, because `seq_small` stopped in routing and the rest were not run for machine time.
+- `make pnr` has no passing layout for 29 of its 44 lines, because `seq_small` stopped in routing and the rest were not run for machine time.
 - The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks.
 - `signoff.tcl` falls back to placement parasitics without a warning when the flow leaves no SPEF file, so a missing extraction can pass unnoticed.
 - Gate level has run `top_e2e_p32` with the control netlist only, because the frame netlist was not run at the top level, the flat carrier recovery was stopped after an hour and the other units are not synthesized flat.
