@@ -3445,3 +3445,191 @@ points are not shown. At the measured cost of coverage, a coverage
 ``make test`` would take about 4,500 processor seconds more than today and
 does not fit the CI budget as it stands. It is therefore not part of
 ``.ci/run``.
+
+Requirements and their tests
+----------------------------
+
+The table maps each requirement of the receiver to the tests that check it.
+The status is that of the last run of those tests named in this document,
+which is the last complete ``make regress`` or a later run given in the
+sections above. A known failure is listed in ``dv/known_failures.list``, and
+the status names its item in the README known issues. Checkers and proofs
+are named where they carry the check.
+
+.. list-table:: Requirements and their tests
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Requirement
+     - Tests
+     - Status
+   * - Ingest: DC removal, fractional lane skew, Gram-Schmidt I/Q
+     - ``ingest_*``, ``top_loops_ingest_*``
+     - passing
+   * - Overlap-save dispersion compensation, N-point FFT and IFFT checked
+       by NumPy
+     - ``fft_*``, ``cdc_*``
+     - passing
+   * - Two dispersion banks, hitless swap at a block boundary
+     - ``cdc_*``, ``ctrl_cd_bank``, ``top_reconfig_half_*``,
+       ``top_reconfig_*``
+     - passing up to half a sample, known failure beyond it (bank change of
+       one to four samples)
+   * - Timing recovery: Godard detector, second-order loop, NCO, Farrow
+       interpolator
+     - ``timing_*``, ``cdc_ted_*``, ``top_acquire_clock_*``,
+       ``top_loops_range_*``, ``top_loops_cd_edge_*``
+     - passing
+   * - Equalizer: 2x2 T/2, 15 or 11 taps, CMA, RDE and DD after phase
+       recovery, update loop at most 64 cycles
+     - ``eq_*``, ``top_loops_converge_*``, ``top_taps_*``
+     - passing
+   * - Frequency offset over +/-2.5 GHz, blind coarse estimate, pilot
+       tracking
+     - ``freq_*``, ``top_acquire_plus_*``, ``top_acquire_minus_*``,
+       ``top_loops_hold_qpsk_*``
+     - passing, with the drift transient of the small build as a known
+       issue
+   * - Multi-format PCPE, window A of 32 to 256 from 32-symbol sub-block
+       sums, unwrapping across sub-blocks
+     - ``cpr_sweep_*``, ``cpr_window_*``, ``cpr_pairs_*``, ``cpr_random_*``
+     - passing
+   * - 32QAM inner ring by max + min/2 < L with left shift, per-format masks,
+       wordlengths 5, 8, 8 and 9 (8 in the small build)
+     - ``cpr_limit_*``, ``cpr_random_*``, ``msl_cpr_gated_reg_sva``
+     - passing
+   * - Frame sync on a pilot every 32 symbols and a 64-symbol sync word,
+       slip removed within one pilot period
+     - ``frame_*``, ``frame_slips_*``, ``top_slips_*``
+     - passing
+   * - Max-log demapper, 4-bit LLRs, label table, AXI4-Stream output
+     - ``demap_*``, ``top_e2e_*``, ``top_fmt_*``
+     - passing
+   * - Formats of each build, 64QAM refused in the small build
+     - ``top_fmt_*``, ``top_acquire_qam*``, ``ctrl_regs_small``,
+       ``top_regs_small``
+     - QPSK and 16QAM passing, 32QAM and 64QAM known failures (phase-estimate
+       floors, large-build 32QAM cold start)
+   * - Monitor: EVM SNR, pilot bit errors, tap readback, loss-of-lock and
+       slip counters
+     - ``ctrl_monitor``, ``top_regs_*``, ``top_monitor_*``
+     - counters and readback passing, EVM SNR known failure (monitor EVM
+       SNR)
+   * - Sequencer: cold-start order, relock on loss
+     - ``ctrl_cold*``, ``ctrl_random*``, ``top_acquire_*``,
+       ``top_loops_signal_*``, ``top_loops_frame_*``, ``top_loops_range_*``,
+       ``top_loops_slip_*``
+     - passing
+   * - APB4 register file and the C register header
+     - ``ctrl_regs*``, ``top_regs_*``
+     - passing
+   * - Every setting shadowed and committed at a named superframe
+     - ``ctrl_commit*``, ``top_regs_*``, ``top_reconfig_*``, proofs
+       ``msl_commit`` and ``msl_chain``
+     - passing
+   * - Full symbol rate with no input stall
+     - every top-level test (missing blocks, bubbles and input stalls are
+       counted)
+     - passing
+   * - ADC-to-LLR latency fixed and at most 600 cycles
+     - ``top_e2e_*`` and every top-level test
+     - passing (134, 129 and 125 cycles), known failure at the P = 32 frame
+       offsets 3332 and 3333 (``top_e2e_offset3333_p32``, fixed at 126 cycles)
+   * - RTL bit-exact with the C model
+     - every testbench
+     - passing
+   * - Model within 0.3 dB of its floating-point twin at BER 1e-2
+     - ``make accuracy``, ``model_rx_accuracy``, ``model_cpr_accuracy``
+     - known failure (small-build 32QAM, large-build 64QAM whole chain)
+   * - Penalty against theory on the acceptance channel
+     - ``make penalty``, ``top_fmt_*``
+     - QPSK and 16QAM passing, 32QAM and 64QAM known failures
+   * - Reconfiguration: no LLR after the boundary from the old setting, lock
+       kept, BER within 1.5 times steady state
+     - ``top_reconfig_*``, ``top_switch_*``, ``msl_demap_setting_chk``
+     - format and window passing, bank change known failure beyond half a
+       sample and at 2.5 GHz for P = 32
+   * - Cold start and relock within 2,000,000 symbols at the full offset
+       range
+     - ``top_acquire_*``, ``acquire_*``, ``make acquisition``
+     - QPSK passing, large-build 32QAM known failure
+   * - Every lane of a block uses the same committed setting
+     - ``msl_demap_setting_chk``, ``msl_commit_travel_chk``,
+       ``msl_commit_chain_chk`` in every test that holds them
+     - passing
+   * - Phase continuous except at a counted slip that pilots remove
+     - ``msl_cpr_phase_chk``, ``msl_frame_slip_chk``, ``frame_slips_*``,
+       ``top_slips_*``
+     - passing
+   * - Equalizer taps change only between blocks
+     - ``a_taps_stable``, ``msl_eq_block_chk`` in every equalizer test
+     - passing
+   * - Atomic commit and sequencer progress within a stated bound
+     - ``make formal``
+     - passing
+   * - Format switch in the same superframe as a cycle slip
+     - ``frame_switch_*``, ``top_switch_slip_*``, ``top_slip_switch_*``
+     - passing at P = 32, known failure in the small and large builds
+       (format switch with slips)
+   * - A change with the covariance sums mid-window
+     - ``cpr_window_*``, ``cpr_pairs_*``, ``top_reconfig_*``
+     - passing
+   * - 32QAM symbol exactly on L
+     - ``cpr_limit_exact_*``
+     - passing
+   * - Frequency offset at the range edge
+     - ``freq_coarse_edge_p32``, ``top_acquire_plus_*``,
+       ``top_acquire_minus_*``, ``top_reconfig_plus_*``,
+       ``top_reconfig_minus_*``
+     - passing, ``top_reconfig_minus_small`` known failure (bank change)
+   * - ADC saturation bursts during a bank swap
+     - ``cdc_*``, ``top_reconfig_plus_*``, ``top_reconfig_minus_*``,
+       ``top_reconfig_half_plus_*``, ``top_reconfig_half_minus_*``
+     - passing, with the unclipped pull-in reading as a known issue
+   * - Core reset alone in mid-traffic, access in the first cycle after it
+     - ``ctrl_reset_core``, ``top_reset_core_*``, ``top_regs_*``
+     - passing
+   * - Core reset with a commit pending, staged or travelling
+     - ``ctrl_reset_commit*``, ``top_reset_commit_p32*``, proof
+       ``msl_chain``
+     - passing, ``top_reset_commit_p32`` known failure on its latency alone
+       (frame offset 3333)
+   * - Bus reset alone with a commit pending, access in the first cycle
+       after it
+     - ``ctrl_reset_bus``, ``top_reset_bus_*``, ``top_regs_*``
+     - passing
+   * - No port takes a transfer while the logic behind it is in reset
+     - ``reset_sync``, ``ingest_*``, ``demap_*``, ``ctrl_reset_*``,
+       ``top_reset_*``, ``top_regs_*``
+     - passing
+   * - AXI4-Stream hold, drop and gap, fixed latency of beats not held
+     - ``demap_*``, ``top_backpressure_*``, proof ``msl_demap``
+     - passing
+   * - Shadow or bank write while a commit is pending
+     - ``ctrl_commit``, ``top_regs_*``
+     - passing
+   * - ``CANCEL`` in the decision-point cycle
+     - ``ctrl_commit``, ``top_regs_*``
+     - passing
+   * - Arm in the cycle of a loss-of-lock event, a timeout or a re-phase
+     - ``ctrl_commit`` (loss of lock), ``ctrl_meet*`` (timeout, re-phase)
+     - passing
+   * - Arm while a commit is staged or travelling
+     - ``ctrl_commit``, ``top_regs_*``
+     - passing
+   * - ``EQ_TAP_DATA`` read while the taps adapt
+     - ``eq_snap_*``, ``top_regs_*``
+     - passing
+   * - ``IRQ_STATUS`` clear in the cycle its event sets the bit
+     - ``ctrl_meet*``
+     - passing
+   * - ``CNT_CLEAR`` in the cycle an event reaches a counter
+     - ``ctrl_meet*``
+     - passing
+   * - ``START`` and ``STOP`` together
+     - ``top_regs_*``
+     - passing
+   * - ``SEQ_STEPn`` written in mid-step, used from the next cycle
+     - ``ctrl_step_write*``
+     - known failure (both control models use the value in its write
+       cycle)

@@ -506,6 +506,7 @@ module tb_top;
   `include "tb_top_acquire.svh"
   `include "tb_top_loops.svh"
   `include "tb_top_taps.svh"
+  `include "tb_top_reset_commit.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e";
@@ -539,6 +540,7 @@ module tb_top;
       "acquire": run_acquire();
       "loops": run_loops();
       "taps": run_taps();
+      "reset_commit": run_reset_commit();
       // A comma-separated list of reset and backpressure phases shares one lock
       default:
         if (is_phase_list(test_name)) run_phases(test_name);

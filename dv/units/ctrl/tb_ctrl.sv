@@ -1462,6 +1462,316 @@ module tb_ctrl;
     {psel, penable} = '0;
   endtask
 
+  // -------------------------------------------------------------------
+  // Requests that meet on one register or on the commit state
+  // -------------------------------------------------------------------
+  int event_cycle = -1;
+  localparam integer CMA_TIMEOUT = 40;
+
+  // Pulse a drop (kind 0) or an alignment step (kind 1) for the current cycle
+  task automatic pulse_event(input int kind);
+    event_cycle = cyc;
+    if (kind == 0) dmp_drop <= 1'b1;
+    else begin
+      frm_align_step <= 1'b1;
+      frm_align_dir <= 1'b0;
+    end
+    @(negedge clk);
+    dmp_drop <= 1'b0;
+    frm_align_step <= 1'b0;
+  endtask
+
+  // Write a register with an event offset cycles from the first access cycle a
+  task automatic write_with_event(input logic [W_PADDR-1:0] addr, input logic [31:0] data,
+                                  input int kind, input int offset);
+    fork
+      reg_write(addr, data);
+      begin
+        wait_cycles(2 + offset);
+        pulse_event(kind);
+      end
+    join
+    if (event_cycle - (last_core_cycle - 1) != offset)
+      fail($sformatf("event planned at a + %0d came at a + %0d", offset,
+                     event_cycle - (last_core_cycle - 1)));
+  endtask
+
+  // Record the first cycle of the last CMA entry
+  int cma_entry = -1;
+  always @(posedge clk) if (seq_eq_init === 1'b1) cma_entry <= cyc;
+
+  // Arm delta cycles after the next CMA timeout still ahead, the loop restarting CMA every
+  // CMA_TIMEOUT + 1 cycles
+  task automatic arm_at_timeout(input int delta, output logic err);
+    logic [31:0] data;
+    int entry, guard = 0;
+    entry = cma_entry;
+    while (entry < 0 || entry + CMA_TIMEOUT + delta - 3 < cyc) begin
+      @(negedge clk);
+      entry = cma_entry;
+      if (++guard > 4 * CMA_TIMEOUT) begin
+        fail("CMA never restarted on its timeout");
+        return;
+      end
+    end
+    wait_cycles(entry + CMA_TIMEOUT + delta - 3 - cyc);
+    apb_xfer(1'b1, addr_of("COMMIT_SF"), m_sf + 4, 4'hF, data, err);
+    if (last_core_cycle != entry + CMA_TIMEOUT + delta)
+      fail($sformatf("arm planned %0d cycles after the timeout came %0d after it", delta,
+                     last_core_cycle - entry - CMA_TIMEOUT));
+  endtask
+
+  // Arm delta cycles after a frame found at lane 5, which re-phases the timer
+  task automatic arm_at_rephase(input int delta, output logic err);
+    logic [31:0] data;
+    int found_cycle, guard = 0;
+    while (seq_frm_search !== 1'b1) begin
+      @(negedge clk);
+      if (++guard > 5000) begin
+        fail("sequencer never reached the frame step");
+        return;
+      end
+    end
+    wait_cycles(2);
+    fork
+      apb_xfer(1'b1, addr_of("COMMIT_SF"), m_sf + 4, 4'hF, data, err);
+      begin
+        wait_cycles(3 - delta);
+        found_cycle = cyc;
+        frm_found <= 1'b1;
+        frm_offset <= 5;
+        frm_sf_bidx <= 9;
+        frm_swap <= 1'b0;
+        @(negedge clk);
+        frm_found <= 1'b0;
+      end
+    join
+    if (last_core_cycle - found_cycle != delta)
+      fail($sformatf("arm planned %0d cycles after the re-phase came %0d after it", delta,
+                     last_core_cycle - found_cycle));
+  endtask
+
+  task automatic test_meet();
+    logic [31:0] status, bit_mask, cancelled;
+    logic err;
+    string counter_name;
+    program_steps(3, 2000);
+    reg_write(addr_of("CMD"), const_of("CMD_START"));
+    acquire(0, 5, 1'b0);
+
+    // Clear a sticky bit in the cycle its event loads
+    for (int kind = 0; kind < 2; kind++) begin
+      bit_mask = kind == 0 ? const_of("IRQ_DROP") : const_of("IRQ_ALIGN_STEP");
+      if (kind == 0) counter_name = "MON_DROP";
+      else counter_name = "MON_ALIGN";
+      $display("[%0d] IRQ_STATUS clear against an event counted in %s", cyc, counter_name);
+      for (int offset = -2; offset <= 2; offset++) begin
+        pulse_event(kind);
+        wait_cycles(6);
+        reg_check(addr_of("IRQ_STATUS"), bit_mask, bit_mask);
+        write_with_event(addr_of("IRQ_STATUS"), bit_mask, kind, offset);
+        wait_cycles(4);
+        reg_read(addr_of("IRQ_STATUS"), status);
+        $display("[%0d] event at a + %0d: bit %0d after the clear, %0d expected", cyc, offset,
+                 (status & bit_mask) != 0, offset >= 0);
+        if (((status & bit_mask) != 0) != (offset >= 0))
+          fail($sformatf("clear with the event at a + %0d leaves the bit %0d", offset,
+                         (status & bit_mask) != 0));
+      end
+    end
+
+    // Clear a counter in the cycle an event reaches it
+    for (int kind = 0; kind < 2; kind++) begin
+      if (kind == 0) counter_name = "MON_DROP";
+      else counter_name = "MON_ALIGN";
+      $display("[%0d] CNT_CLEAR against an event counted in %s", cyc, counter_name);
+      for (int offset = -1; offset <= 3; offset++) begin
+        pulse_event(kind);
+        wait_cycles(6);
+        reg_read(addr_of(counter_name), status);
+        if (status == 0)
+          fail($sformatf("%s did not count the event before the clear", counter_name));
+        write_with_event(addr_of("CMD"), const_of("CMD_CNT_CLEAR"), kind, offset);
+        wait_cycles(4);
+        reg_read(addr_of(counter_name), status);
+        $display("[%0d] event at a + %0d: %s reads %0d after the clear, %0d expected", cyc, offset,
+                 counter_name, status, offset >= 2);
+        if (status != (offset >= 2 ? 1 : 0))
+          fail($sformatf("CNT_CLEAR with the event at a + %0d leaves %s at %0d", offset,
+                         counter_name, status));
+      end
+    end
+
+    // Restart CMA on its own timeout, entered through a loss of frame and a frame timeout
+    $display("[%0d] arms against a sequencer timeout", cyc);
+    cancelled = const_of("IRQ_COMMIT_CANCELLED");
+    reg_write(addr_of("SEQ_STEP3"), {16'(CMA_TIMEOUT), 16'hFFFF});
+    reg_write(addr_of("SEQ_STEP6"), {16'd8, 16'd0});
+    frm_locked <= 1'b0;
+    frm_lost <= 1'b1;
+    @(negedge clk);
+    frm_lost <= 1'b0;
+    wait_cycles(20);
+    if (seq_eq_mode !== EQ_MODE_CMA) fail("frame timeout did not return to CMA");
+
+    // Arm in the timeout cycle
+    reg_write(addr_of("IRQ_STATUS"), 32'hFFFF_FFFF);
+    arm_at_timeout(0, err);
+    if (!err) fail("arm in the cycle of a timeout accepted");
+    reg_check(addr_of("COMMIT_STATUS"), 5 << const_of("STATUS_REFUSE_SHIFT"),
+              32'h700 | const_of("STATUS_PENDING"));
+
+    // Arm one cycle before, cancelled by the timeout
+    arm_at_timeout(-1, err);
+    if (err) fail("arm one cycle before a timeout refused");
+    reg_check(addr_of("COMMIT_STATUS"), 0, const_of("STATUS_PENDING"));
+    reg_check(addr_of("IRQ_STATUS"), cancelled, cancelled);
+
+    // Arm one cycle after, still pending
+    reg_write(addr_of("IRQ_STATUS"), 32'hFFFF_FFFF);
+    arm_at_timeout(1, err);
+    if (err) fail("arm one cycle after a timeout refused");
+    reg_check(addr_of("COMMIT_STATUS"), const_of("STATUS_PENDING"), const_of("STATUS_PENDING"));
+
+    // Arm again in the next timeout cycle with the first arm still pending. The refusal list
+    // puts the busy code ahead of the event code.
+    arm_at_timeout(0, err);
+    if (!err) fail("second arm in the cycle of a timeout accepted");
+    reg_check(addr_of("COMMIT_STATUS"), 2 << const_of("STATUS_REFUSE_SHIFT"),
+              32'h700 | const_of("STATUS_PENDING"));
+    reg_check(addr_of("IRQ_STATUS"), cancelled, cancelled);
+
+    // Arm against a re-phase of the timer by a frame found at a new lane
+    $display("[%0d] arms against a timer re-phase", cyc);
+    reg_write(addr_of("CMD"), const_of("CMD_STOP"));
+    reg_write(addr_of("SEQ_STEP3"), {16'd2000, 16'd3});
+    reg_write(addr_of("SEQ_STEP6"), {16'd2000, 16'd0});
+    reg_write(addr_of("CMD"), const_of("CMD_START"));
+    for (int delta = 0; delta >= -1; delta--) begin
+      reg_write(addr_of("IRQ_STATUS"), 32'hFFFF_FFFF);
+      arm_at_rephase(delta, err);
+      wait_cycles(3);
+      if (delta == 0) begin
+        if (!err) fail("arm in the cycle of a re-phase accepted");
+        reg_check(addr_of("COMMIT_STATUS"), 5 << const_of("STATUS_REFUSE_SHIFT"),
+                  32'h700 | const_of("STATUS_PENDING"));
+      end else begin
+        if (err) fail("arm one cycle before a re-phase refused");
+        reg_check(addr_of("COMMIT_STATUS"), 0, const_of("STATUS_PENDING"));
+        reg_check(addr_of("IRQ_STATUS"), cancelled, cancelled);
+      end
+
+      // Lose the frame again to return to the search
+      frm_lost <= 1'b1;
+      @(negedge clk);
+      frm_lost <= 1'b0;
+    end
+  endtask
+
+  // Reset the core with a commit pending, then with a commit staged
+  task automatic test_reset_commit();
+    logic [31:0] target;
+    logic [31:0] busy;
+    int commits, guard;
+    busy = const_of("STATUS_PENDING") | const_of("STATUS_STAGED") | const_of("STATUS_TRAVEL");
+    for (int phase = 0; phase < 2; phase++) begin
+      program_steps(3, 2000);
+      reg_write(addr_of("CMD"), const_of("CMD_START"));
+      acquire(0, 7, 1'b0);
+      reg_write(addr_of("CFG_FRQ"), 32'h0011_0A05);
+      target = m_sf + 2;
+      reg_write(addr_of("COMMIT_SF"), target);
+      reg_check(addr_of("COMMIT_STATUS"), const_of("STATUS_PENDING"), const_of("STATUS_PENDING"));
+
+      // Wait past the decision point for the staged case
+      if (phase == 1) begin
+        guard = 0;
+        while (!(m_sf == target - 1 && m_bidx == DP_BIDX + 2)) begin
+          @(negedge clk);
+          if (++guard > 4 * B) begin
+            fail("decision point never passed");
+            break;
+          end
+        end
+        reg_check(addr_of("COMMIT_STATUS"), const_of("STATUS_STAGED"), busy);
+      end
+
+      if (phase == 0)
+        $display("[%0d] core reset with the commit for superframe %0d pending", cyc, target);
+      else $display("[%0d] core reset with the commit for superframe %0d staged", cyc, target);
+      @(negedge clk);
+      rst_n <= 1'b0;
+      wait_cycles(5);
+      rst_n <= 1'b1;
+      wait_cycles(8);
+
+      // Check that no commit tag follows and every commit and setting register is at reset
+      commits = 0;
+      repeat (3 * B) begin
+        @(negedge clk);
+        if (seq_tag[TAG_COMMIT] === 1'b1) commits++;
+      end
+      if (commits != 0) fail($sformatf("%0d commit tags after a core reset", commits));
+      reg_check(addr_of("COMMIT_STATUS"), 0, busy | const_of("STATUS_FIRST_LOCK"));
+      reg_check(addr_of("COMMIT_SF"), 0);
+      reg_check(addr_of("CFG_FRQ"), 32'h0003_0106);
+      reg_check(addr_of("STG_FRQ"), 32'h0003_0106);
+      reg_check(addr_of("IRQ_STATUS"), 0);
+      if (reg_stg_cfg[CFG_FRQ_KC_LSB+:W_GAIN] !== 5'd6)
+        fail("staged frequency gain on reg_stg_cfg not at its reset value");
+      frm_locked <= 1'b0;
+    end
+  endtask
+
+  // Find the first cycle from now in which seq_eq_mode shows the mode
+  task automatic first_mode_cycle(input logic [1:0] mode, output int found);
+    found = -1;
+    for (int k = 0; k < 40 && found < 0; k++) begin
+      @(negedge clk);
+      if (seq_eq_mode === mode) found = cyc;
+    end
+  endtask
+
+  // Write DWELL and TIMEOUT in mid-step, below the step counter
+  task automatic test_step_write();
+    int written, found;
+    logic [31:0] data;
+    program_steps(3, 2000);
+    reg_write(addr_of("SEQ_STEP3"), 32'hFFFF_FFFF);
+    reg_write(addr_of("SEQ_STEP4"), 32'hFFFF_FFFF);
+    reg_write(addr_of("CMD"), const_of("CMD_CNT_CLEAR"));
+    reg_write(addr_of("CMD"), const_of("CMD_START"));
+
+    // Lower the CMA dwell below the counter, which ends CMA in the cycle after the write
+    $display("[%0d] CMA dwell written below the step counter", cyc);
+    while (seq_eq_mode !== EQ_MODE_CMA) @(negedge clk);
+    wait_cycles(20);
+    fork
+      reg_write(addr_of("SEQ_STEP3"), {16'hFFFF, 16'd3});
+      first_mode_cycle(EQ_MODE_RDE, found);
+    join
+    written = last_core_cycle;
+    $display("[%0d] write in cycle %0d, RDE from cycle %0d, %0d expected", cyc, written, found,
+             written + 2);
+    if (found != written + 2)
+      fail($sformatf("new dwell written in cycle %0d took RDE to cycle %0d", written, found));
+
+    // Lower the RDE timeout below the counter, which ends RDE in the cycle after the write
+    $display("[%0d] RDE timeout written below the step counter", cyc);
+    wait_cycles(20);
+    fork
+      reg_write(addr_of("SEQ_STEP4"), {16'd5, 16'hFFFF});
+      first_mode_cycle(EQ_MODE_CMA, found);
+    join
+    written = last_core_cycle;
+    $display("[%0d] write in cycle %0d, CMA from cycle %0d, %0d expected", cyc, written, found,
+             written + 2);
+    if (found != written + 2)
+      fail($sformatf("new timeout written in cycle %0d took CMA to cycle %0d", written, found));
+    reg_read(addr_of("MON_TIMEOUT"), data);
+    if (data != 1) fail($sformatf("MON_TIMEOUT reads %0d after one timeout", data));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1482,6 +1792,9 @@ module tb_ctrl;
       end
       "reset_core": test_reset_core();
       "reset_bus": test_reset_bus();
+      "meet": test_meet();
+      "step_write": test_step_write();
+      "reset_commit": test_reset_commit();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(5);
