@@ -686,8 +686,9 @@ Requests that meet
    * - ``CANCEL`` in the decision-point cycle
      - The commit is staged, ``CANCEL`` is refused with PSLVERR.
    * - Arm in the cycle of a loss-of-lock event, timeout or re-phase
-     - The arm is refused with code 5, and a commit pending from before is
-       cancelled.
+     - The arm is refused, with code 5 when no commit was pending and with
+       code 2 when one was, by the order of the codes above. A commit pending
+       from before is cancelled.
    * - Arm while the previous commit is staged or travelling
      - Refused with code 2.
    * - ``EQ_TAP_DATA`` read while the taps adapt

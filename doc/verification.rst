@@ -1991,7 +1991,7 @@ Cases
    * - Window change with the covariance sums mid-window
      - ``cpr_window_*`` and ``cpr_pairs_*`` (all 64 ordered pairs of old and
        new A in every format)
-     - passing, except ``cpr_pairs_small`` (known failure, phase quality)
+     - passing
    * - 32QAM symbol exactly on L
      - ``cpr_limit_*`` and ``cpr_limit_exact_*`` (every lane on L, one below
        and one above, also through truncation and the mask); at the top
