@@ -57,13 +57,18 @@ elab:
 	for b in $(BUILDS); do echo "== elaboration, $$b build"; tail -5 $(BUILD_DIR)/elab/$$b.out; done; \
 	exit $$rc
 
-# Run the SymbiYosys proofs
+# Run the SymbiYosys proofs, each in every build that its tasks name
 FORMAL_JOBS := ctrl/msl_seq ctrl/msl_regs ctrl/msl_commit ctrl/msl_chain ctrl/msl_progress demap/msl_demap
 formal:
 	@set -e; for j in $(FORMAL_JOBS); do \
-	  n=$${j#*/}; echo "sby $$n"; \
-	  (cd dv/units/$${j%/*}/formal && sby -f -d $(abspath $(BUILD_DIR))/formal/$$n $$n.sby | tail -2); \
-	  grep -q 'DONE (PASS' $(BUILD_DIR)/formal/$$n/logfile.txt; \
+	  n=$${j#*/}; d=dv/units/$${j%/*}/formal; \
+	  tasks=$$(cd $$d && sby --dumptasks $$n.sby); \
+	  [ -n "$$tasks" ] || { echo "no build task in $$d/$$n.sby"; exit 1; }; \
+	  for t in $$tasks; do \
+	    echo "sby $$n, $$t build"; \
+	    (cd $$d && sby -f -d $(abspath $(BUILD_DIR))/formal/$${n}_$$t $$n.sby $$t | tail -2); \
+	    grep -q 'DONE (PASS' $(BUILD_DIR)/formal/$${n}_$$t/logfile.txt; \
+	  done; \
 	done
 
 # Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test, JOBS shared by the copies

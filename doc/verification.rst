@@ -1833,36 +1833,52 @@ and 1.30 times that of the runs.
 Formal proofs
 -------------
 
-``make formal`` runs six SymbiYosys proofs one after the other, each on the
-P = 32 include set. The harness of a proof is placed next to its ``.sby``
-file in ``dv/units/ctrl/formal`` or ``dv/units/demap/formal``, and you can
-run one proof alone from that directory with ``sby -f <proof>.sby``. Every
-proof uses the ``smtbmc`` engine with Bitwuzla and closes by k-induction, so
-it holds in every reachable state and not only up to its depth. Every
-property is also a concurrent assertion in a bound checker of ``dv/sva``,
-so each simulation that holds the unit checks it as well.
+``make formal`` runs six SymbiYosys proofs one after the other. The harness
+of a proof is placed next to its ``.sby`` file in ``dv/units/ctrl/formal``
+or ``dv/units/demap/formal``, and each task of the file names the build
+whose include set it reads. The four proofs of the sequencer and register
+file read the P = 32, small and large sets, and ``msl_chain`` and
+``msl_demap`` read the P = 32 set only, because they hold datapath units.
+You can run one proof alone from its directory, for example with
+``sby -f msl_progress.sby large``. Every proof uses the ``smtbmc`` engine
+with Bitwuzla and closes by k-induction. Every property is also a
+concurrent assertion in a bound checker of ``dv/sva``, so each simulation
+that holds the unit checks it as well.
+
+The depth of a proof is the length of its induction. The base case checks
+the first k cycles after reset, and the induction step shows that any k
+consecutive cycles that meet every assertion are followed by a cycle that
+meets them too. The two together cover every reachable state, so the
+depth limits neither the length of a run nor the values of a timeout. Each
+harness carries the invariants that make this hold at a small depth, for
+example a record of the tags in flight or a count of the cycles left in a
+sequencer run, and each of those invariants is itself asserted.
 
 .. list-table:: Proofs of ``make formal``
    :header-rows: 1
 
    * - Proof
      - Property
+     - Builds
      - Induction depth
      - Processor time (s)
      - Bound checker
    * - ``msl_seq``
-     - Every timed step ends within its ``TIMEOUT`` plus one cycle. At most
+     - A timed step ends at the latest in the cycle in which its counter
+       reaches the ``TIMEOUT`` in force, whatever software writes. At most
        one commit is pending, staged or travelling. ``TAG_COMMIT`` always
        follows ``TAG_PRE``.
+     - P = 32, small, large
      - 8
-     - 1
+     - 0, 0, 0
      - ``msl_seq_sva``
    * - ``msl_regs``
      - The staging set changes only on a stage event, and then it copies the
        whole shadow set. Shadows do not change while a commit is pending. No
        bank write leaves the unit while bank writes are refused.
+     - P = 32, small, large
      - 8
-     - 8
+     - 3, 3, 4
      - ``msl_regs_sva``
    * - ``msl_commit``
      - Only an accepted arm starts a commit, and a refused arm changes
@@ -1878,8 +1894,9 @@ so each simulation that holds the unit checks it as well.
        until then. The tag block index advances by one block every cycle and
        moves only at a re-phase, to the index that the found frame names.
        ``TAG_SFS``, ``TAG_EPOCH`` and ``TAG_VALID`` follow their definitions.
+     - P = 32, small, large
      - 8
-     - 3
+     - 1, 1, 1
      - ``msl_seq_commit_sva``
    * - ``msl_chain``
      - On ``msl_top``, every unit takes the staged set of one commit with the
@@ -1891,16 +1908,24 @@ so each simulation that holds the unit checks it as well.
        pipeline stage, and the demapper format hold the set of the epoch of
        the block they work on. Tags reach every unit at the latency of its
        unit document.
+     - P = 32
      - 2
-     - 35
+     - 12
      - ``msl_commit_chain_chk``
    * - ``msl_progress``
-     - A run of steps entered at step j reaches LOCKED within the sum of
-       ``TIMEOUT`` + 1 over steps j to 8 unless it is restarted. From
-       ``START`` the bound is the sum over steps 1 to 8. A run restarts only
-       on ``START``, a loss-of-lock event, an alignment step or a timeout.
-     - 8
-     - 12
+     - For any ``SEQ_STEPn`` writes, a step lasts at most the largest
+       ``TIMEOUT`` it held while it ran plus one cycle, which is at most
+       65,536 cycles. A run entered at step j reaches LOCKED or ends within
+       the sum of these step bounds over its steps, at most (9 - j) times
+       65,536 cycles. With the settings unchanged since the run began, the
+       cycles left in the run cover ``TIMEOUT`` + 1 of the rest of the
+       present step and of every later step. A run that ends short of
+       LOCKED goes to idle on ``CMD.STOP`` or restarts with a timeout,
+       loss-of-lock or alignment event, except a restart of CD or TIM by its
+       own loss event. A return from LOCKED is always counted.
+     - P = 32, small, large
+     - 2
+     - 15, 16, 15
      - ``msl_seq_commit_sva``
    * - ``msl_demap``
      - Every enabled block leaves the demapper exactly once, either as a beat
@@ -1912,13 +1937,49 @@ so each simulation that holds the unit checks it as well.
        block of a superframe. A held beat keeps TVALID, TDATA, TUSER and
        TLAST. Every pipeline stage holds the format, LLR scale and label sets
        of the epoch of the block it is working on.
+     - P = 32
      - 4
-     - 27
+     - 10
      - ``msl_demap_stream_chk`` and ``msl_demap_sva``
 
-The six proofs took 47 processor seconds together in one ``make formal``.
-The top-level AXI4-Stream port is wired straight from the demapper, so the
-``msl_demap`` proof covers it.
+The processor times are those that SymbiYosys reports for each task. One
+``make formal`` of the fourteen tasks took 93 processor seconds and 140 s
+of wall time on a machine shared with other runs. The top-level
+AXI4-Stream port is wired straight from the demapper, so the ``msl_demap``
+proof covers it.
+
+The formal items of the requirements are covered as follows.
+
+.. list-table:: Requirement items and their proofs
+   :header-rows: 1
+
+   * - Item
+     - Proofs
+     - Checkers
+   * - Every unit takes the settings of one commit with the same block, and
+       no block mixes settings
+     - ``msl_regs`` (register file to staging), ``msl_chain`` (tags and
+       every unit's setting registers), ``msl_demap`` (every demapper stage)
+     - ``msl_regs_sva``, ``msl_commit_chain_chk``, ``msl_demap_sva``
+   * - A commit armed for superframe n takes effect exactly at n, or is
+       refused or cancelled as specified, never in part
+     - ``msl_commit`` and ``msl_seq`` for the commit controller,
+       ``msl_chain`` for the units
+     - ``msl_seq_commit_sva``, ``msl_seq_sva``, ``msl_commit_chain_chk``
+   * - Every sequencer step ends within its timeout
+     - ``msl_seq``, ``msl_progress``
+     - ``msl_seq_sva``, ``msl_seq_commit_sva``
+   * - A cold start reaches LOCKED or a stated outcome within a stated
+       number of cycles
+     - ``msl_progress``
+     - ``msl_seq_commit_sva``
+   * - Tag order through the pipeline
+     - ``msl_commit`` (timer), ``msl_chain`` (every tag stage of every
+       unit)
+     - ``msl_seq_commit_sva``, ``msl_commit_chain_chk``
+   * - No AXI4-Stream beat lost or repeated under backpressure
+     - ``msl_demap``, with TREADY free in every cycle
+     - ``msl_demap_stream_chk``
 
 ``msl_chain`` proves the atomic commit from the register file through the
 block tags to a setting register of every unit. It reads ``msl_top`` at
@@ -1935,27 +1996,33 @@ at depth 2. With ``msl_commit``, a commit armed for superframe n reaches
 every unit with the first block of n, or it is refused or cancelled before
 its decision point and no unit changes.
 
-The progress proof holds ``SEQ_STEPn`` constant for the run and leaves
-every ``TIMEOUT`` free up to 0xFFFF. A run entered at step j with its step
-counter at zero reaches LOCKED or restarts within the sum over s = j to 8 of
-(``TIMEOUT`` of step s + 1) cycles, which is 524,289 cycles from an accepted
-START with every timeout at 0xFFFF. The harness keeps a count of the cycles
-left in the run, loaded at its start and counted down every cycle, and
-asserts that it covers the rest of the present step and every later step.
-With that invariant and the range of the state register the induction
-closes at depth 2 in 9 processor seconds, so the bound holds for any run
-length and any timeout values. A copy of ``msl_seq`` whose step outlasts
-its timeout fails the proof, and so does a bound one cycle too tight.
-``msl_seq_commit_sva`` checks the same cycles-left invariant in simulation
-while the settings of a run are unchanged.
-In the demapper proof the LLR arithmetic
-of ``msl_demap_llr`` is replaced by free values of the same latency
-(``msl_demap_llr_cut.v``), so the proof covers the stream and the setting
-chain, and the LLR values are checked in simulation by
-``msl_demap_setting_chk`` and the model. In every proof but ``msl_chain``,
-reset is applied once at the start, so a reset in mid-traffic is covered
-there by simulation only. How each unit uses its settings inside its lanes
-is checked by simulation against the model, not by a proof.
+The progress proof leaves every ``SEQ_STEPn`` free in every cycle, so
+software may write any step setting at any time. The harness keeps the
+largest ``TIMEOUT`` in force in the present step and the sum of these
+largest values + 1 over the finished steps of the run. It asserts that the
+step counter never passes the largest ``TIMEOUT`` of its step and that the
+cycles of the run never pass that sum plus the step counter. Because a
+``TIMEOUT`` is a 16-bit value, a step lasts at most 65,536 cycles and a
+cold start from ``START`` reaches LOCKED or ends within 524,288 cycles,
+whatever is written. While the settings are
+unchanged since the run began, the bound is the sum over s = j to 8 of
+(``TIMEOUT`` of step s + 1) cycles, and a count of the cycles left in the
+run, loaded at its start and counted down every cycle, covers the rest of
+the present step and every later step. With these invariants and the range
+of the state register the induction closes at depth 2, so the bounds hold
+for any run length and any timeout values. The outcome of a run is
+proved from the event outputs of ``msl_seq``. That each event sets its
+``IRQ_STATUS`` bit and counter is checked by the ``ctrl_*`` tests against
+the model.
+
+In the demapper proof the LLR arithmetic of ``msl_demap_llr`` is replaced
+by free values of the same latency (``msl_demap_llr_cut.v``), so the proof
+covers the stream and the setting chain, and the LLR values are checked in
+simulation by ``msl_demap_setting_chk`` and the model. In every proof but
+``msl_chain``, reset is applied once at the start, so a reset in
+mid-traffic is covered there by simulation only. How each unit uses its
+settings inside its lanes is checked by simulation against the model, not
+by a proof.
 
 Each proof was shown to fail on deliberate test bugs applied to copies of
 the tree, never to the product: a commit one block early, ``arm_late``
@@ -1964,7 +2031,47 @@ its timeout, a pending commit set by a refused arm, a held beat
 overwritten, a drop without its gap flag, the format chain one stage late,
 the beat index taken from the wrong stage, the equalizer taking its
 settings with ``TAG_PRE``, the frequency tag one stage early, and the
-staging set loaded during travel.
+staging set loaded during travel. The progress properties and their
+assertions in ``msl_seq_commit_sva`` were shown to fail on the bugs of the
+next table, each in ``msl_seq``. A failure of the proof is given with the
+cycle of the counterexample that a bounded run of the same harness found.
+
+.. list-table:: Deliberate bugs against the progress properties
+   :header-rows: 1
+
+   * - Bug
+     - ``msl_progress``
+     - ``ctrl_cold_p32``
+   * - Timeout compared with ``==``, so a ``TIMEOUT`` written below the
+       counter never ends the step
+     - Step within its largest ``TIMEOUT``, cycle 5. A harness that holds
+       the settings constant passes with this bug.
+     - Passes, because no test writes ``SEQ_STEPn`` during a run
+   * - Timeout compared with ``>``, one cycle late
+     - Step within its largest ``TIMEOUT``, cycle 4. With each failing
+       assertion removed in turn, the step within a constant ``TIMEOUT``,
+       the run within the sum of its step bounds, the cycles of the run and
+       the cycles left failed too.
+     - ``a_step_peak``, ``a_step_timeout`` and ``a_step_progress``
+   * - A timeout in its own return step not counted
+     - Restart counted, cycle 4
+     - Not run
+   * - A frame-step timeout not counted
+     - Restart counted, cycle 9
+     - ``a_restart_counted``
+   * - A CD timeout that returns to idle
+     - Idle only on ``CMD.STOP``, cycle 4
+     - Not run
+   * - A frame-step timeout that returns to idle
+     - Idle only on ``CMD.STOP``, cycle 9
+     - ``a_run_stopped``
+   * - A loss of lock in LOCKED not counted
+     - Return from LOCKED counted, cycle 23 (a bounded run of 27 minutes
+       with the Yices engine)
+     - ``a_restart_counted``
+
+In ``ctrl_cold_p32`` the one-cycle overrun leaves ``a_run_end`` quiet,
+because the earlier steps of that run end well inside their timeouts.
 
 Cases
 -----

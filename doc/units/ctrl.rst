@@ -273,6 +273,32 @@ a loss-of-lock return or an alignment step, within the sum of ``TIMEOUT`` + 1
 over steps 1 to 8. A loss event in its own return step restarts that step
 without being counted, and the bound starts again there.
 
+A ``SEQ_STEPn`` write during a run is used from the next cycle, like any
+other. A step ends at the latest in the first cycle in which its counter is
+at or above the ``TIMEOUT`` in force, so a ``TIMEOUT`` written below the
+counter ends the step in the next cycle, with a timeout unless the step
+advances in that cycle. A step then lasts at
+most the largest ``TIMEOUT`` it held while it ran, plus one cycle, and the
+bound from ``START`` is the sum of these step bounds. Because the counter
+stops at 0xFFFF, no step lasts more than 65,536 cycles and no run more than
+524,288, whatever software writes.
+
+The sequencer retries without limit and has no failure state. A run that
+does not reach LOCKED ends within its bound in one of these ways:
+
+* a timeout, counted in ``MON_TIMEOUT`` with ``IRQ_STATUS.TIMEOUT``,
+* a counted loss-of-lock event, in ``MON_LOCK_LOSS`` with
+  ``IRQ_STATUS.LOCK_LOST``,
+* an alignment step, in ``MON_ALIGN`` with ``IRQ_STATUS.ALIGN_STEP``,
+* ``CMD.STOP``, which leaves the sequencer idle,
+* ``ing_valid`` low in CD or ``tim_range_err`` high in TIM, which restarts
+  that step and is not counted.
+
+While the ADC input stays invalid the sequencer therefore restarts CD in
+every cycle and counts nothing, and ``SEQ_STATUS`` shows CD with
+``STEP_CYCLES`` at zero. If you need a retry limit, count the timeouts and
+write ``CMD.STOP`` when the limit is reached.
+
 Alignment
 ---------
 
@@ -463,12 +489,14 @@ The bound checkers ``msl_seq_sva``, ``msl_seq_commit_sva``,
 ``msl_regs_sva``, ``msl_regs_apb_sva`` and ``msl_reset_sync_sva`` run in
 every simulation. Four SymbiYosys proofs in ``dv/units/ctrl/formal``
 (``msl_seq``, ``msl_regs``, ``msl_commit`` and ``msl_progress``, run from that
-directory with ``sby -f <proof>.sby``) use the P = 32 include set and pass by
-k-induction, at depth 2 for ``msl_progress`` and at depth 8 for the others. The commit and progress proofs are described in the
-verification plan. The first two prove that every timed step ends
-within its timeout plus one cycle, so acquisition progress is bounded by
-the sum of the timeouts, that at most one commit is pending, staged or
-travelling, that ``TAG_COMMIT`` always follows ``TAG_PRE``, that the staging
-set changes only on a stage event and then copies the whole shadow set,
-that shadows do not change while a commit is pending, and that no bank
-write leaves the unit while bank writes are refused.
+directory with ``sby -f <proof>.sby p32``, ``small`` or ``large``) run with
+the include set of each build and pass by k-induction, at depth 2 for
+``msl_progress`` and at depth 8 for the others. The commit and progress
+proofs are described in the verification plan. The first two prove that
+every timed step ends at the latest in the cycle in which its counter
+reaches the ``TIMEOUT`` in force, so acquisition progress is bounded by the
+timeouts, that at most one commit is pending, staged or travelling, that
+``TAG_COMMIT`` always follows ``TAG_PRE``, that the staging set changes only
+on a stage event and then copies the whole shadow set, that shadows do not
+change while a commit is pending, and that no bank write leaves the unit
+while bank writes are refused.

@@ -32,7 +32,10 @@ module msl_seq_commit_sva (
     rephase,
     loss_counted,
     timed_out,
-    evt_commit_done_q
+    evt_commit_done_q,
+    evt_lock_lost_q,
+    evt_timeout_q,
+    evt_align_q
 );
 
   `include "msl_cfg.vh"
@@ -78,6 +81,9 @@ module msl_seq_commit_sva (
   input logic loss_counted;
   input logic timed_out;
   input logic evt_commit_done_q;
+  input logic evt_lock_lost_q;
+  input logic evt_timeout_q;
+  input logic evt_align_q;
 
   // Hold every check until a reset has been seen, because flops start random
   bit seen_reset = 1'b0;
@@ -296,6 +302,48 @@ module msl_seq_commit_sva (
   assert property (@(posedge clk) disable iff (checks_off)
       timed && steady_now |-> run_now + left_now + 1'b1 == budget_now && left_now < budget_now);
 
+  // Largest TIMEOUT in force in each step, summed over the finished steps of the run
+  logic [15:0] peak;
+  logic [W_RUN-1:0] spent;
+  logic own_loss;
+  wire last_timed = last_state != 4'd0 && last_state != 4'd9;
+  wire [15:0] peak_before = step_cnt_q == '0 ? '0 : peak;
+  wire [15:0] peak_now = timeout_now > peak_before ? timeout_now : peak_before;
+  wire [W_RUN-1:0] spent_now = restarted ? '0 : (advanced ? spent + W_RUN'(peak) + 1'b1 : spent);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak <= '0;
+      spent <= '0;
+      own_loss <= 1'b0;
+    end else begin
+      peak <= peak_now;
+      spent <= spent_now;
+      own_loss <= (state_q == 4'd1 && !ing_valid) || (state_q == 4'd2 && ing_valid && tim_range_err);
+    end
+  end
+
+  // A step never outlasts the largest TIMEOUT it has seen, whatever software writes
+  a_step_peak :
+  assert property (@(posedge clk) disable iff (checks_off) timed |-> step_cnt_q <= peak_before);
+  a_run_peak :
+  assert property (@(posedge clk) disable iff (checks_off) timed |-> run_now <= spent_now + W_RUN'(step_cnt_q));
+
+  // A run ends within the sum of the largest TIMEOUT + 1 of its steps, and within 65,536 cycles a step
+  a_run_end :
+  assert property (@(posedge clk) disable iff (checks_off)
+      last_timed && (restarted || state_q == 4'd0 || state_q == 4'd9) |->
+      run <= spent + W_RUN'(peak) + 1'b1 && run <= (W_RUN'(last_state - entry) + 1'b1) << 16);
+
+  // A run that ends short of LOCKED is stopped by software or counted
+  a_run_stopped :
+  assert property (@(posedge clk) disable iff (checks_off)
+      last_state != 4'd0 && state_q == 4'd0 |-> $past(reg_cmd_stop));
+  a_restart_counted :
+  assert property (@(posedge clk) disable iff (checks_off)
+      last_state != 4'd0 && restarted |->
+      evt_timeout_q || evt_lock_lost_q || evt_align_q || (own_loss && state_q == last_state));
+
   c_cold_lock :
   cover property (@(posedge clk) disable iff (checks_off)
       last_state == 4'd8 && state_q == 4'd9 && entry == 4'd1);
@@ -334,5 +382,8 @@ bind msl_seq msl_seq_commit_sva u_msl_seq_commit_sva (
     .rephase          (rephase),
     .loss_counted     (loss_counted),
     .timed_out        (timed_out),
-    .evt_commit_done_q(evt_commit_done_q)
+    .evt_commit_done_q(evt_commit_done_q),
+    .evt_lock_lost_q  (evt_lock_lost_q),
+    .evt_timeout_q    (evt_timeout_q),
+    .evt_align_q      (evt_align_q)
 );

@@ -1,9 +1,9 @@
 [tasks]
-prove
+p32
 
 [options]
-prove: mode prove
-prove: depth 2
+mode prove
+depth 2
 
 [engines]
 smtbmc bitwuzla

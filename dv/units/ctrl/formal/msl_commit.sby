@@ -1,9 +1,11 @@
 [tasks]
-prove
+p32
+small
+large
 
 [options]
-prove: mode prove
-prove: depth 8
+mode prove
+depth 8
 
 [engines]
 smtbmc bitwuzla
@@ -15,7 +17,9 @@ prep -top msl_commit_formal
 [files]
 ../../../../rtl/ctrl/msl_seq.v
 ../../../../rtl/include/msl_defs.vh
-../../../../rtl/include/p32/msl_cfg.vh
+p32: ../../../../rtl/include/p32/msl_cfg.vh
+small: ../../../../rtl/include/small/msl_cfg.vh
+large: ../../../../rtl/include/large/msl_cfg.vh
 msl_commit_formal.sv
 msl_seq_ports.svh
 msl_seq_dut.svh

@@ -1,9 +1,11 @@
 [tasks]
-prove
+p32
+small
+large
 
 [options]
-prove: mode prove
-prove: depth 8
+mode prove
+depth 8
 
 [engines]
 smtbmc bitwuzla
@@ -15,5 +17,7 @@ prep -top msl_regs_formal
 [files]
 ../../../../rtl/ctrl/msl_regs.v
 ../../../../rtl/include/msl_defs.vh
-../../../../rtl/include/p32/msl_cfg.vh
+p32: ../../../../rtl/include/p32/msl_cfg.vh
+small: ../../../../rtl/include/small/msl_cfg.vh
+large: ../../../../rtl/include/large/msl_cfg.vh
 msl_regs_formal.sv

@@ -36,7 +36,7 @@ module msl_regs_formal (
     input logic seq_frm_search,
     input logic seq_eq_swap,
     input logic seq_llr_en,
-    input logic [4:0] seq_cap_offset,
+    input logic [6:0] seq_cap_offset,
     input logic seq_cap_swap,
     input logic [7:0] seq_cap_bidx,
     input logic seq_evt_commit_done,

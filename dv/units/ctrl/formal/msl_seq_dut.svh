@@ -14,6 +14,9 @@
   wire [W_SF-1:0] seq_arm_sf;
   wire [3:0] seq_state;
   wire [15:0] seq_step_cycles;
+  wire seq_evt_lock_lost;
+  wire seq_evt_timeout;
+  wire seq_evt_align;
 
   msl_seq u_seq (
       .clk                (clk),
@@ -30,7 +33,7 @@
       .tim_range_err      (tim_range_err),
       .cdc_bank_active    (cdc_bank_active),
       .frm_found          (frm_found),
-      .frm_offset         (frm_offset),
+      .frm_offset         (frm_offset[W_LANE-1:0]),
       .frm_sf_bidx        (frm_sf_bidx),
       .frm_swap           (frm_swap),
       .frm_locked         (frm_locked),
@@ -70,10 +73,13 @@
       .seq_evt_refused    (),
       .seq_evt_cancelled  (seq_evt_cancelled),
       .seq_evt_locked     (),
-      .seq_evt_lock_lost  (),
-      .seq_evt_timeout    (),
-      .seq_evt_align      ()
+      .seq_evt_lock_lost  (seq_evt_lock_lost),
+      .seq_evt_timeout    (seq_evt_timeout),
+      .seq_evt_align      (seq_evt_align)
   );
+
+  // Keep the frame offset inside the lanes of the build
+  always @(*) assume ((frm_offset >> W_LANE) == '0);
 
   // Reset in the first cycle, then never again
   logic init = 1'b1;

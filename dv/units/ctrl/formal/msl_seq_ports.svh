@@ -14,7 +14,7 @@
     input logic tim_range_err,
     input logic cdc_bank_active,
     input logic frm_found,
-    input logic [4:0] frm_offset,
+    input logic [6:0] frm_offset,
     input logic [7:0] frm_sf_bidx,
     input logic frm_swap,
     input logic frm_locked,

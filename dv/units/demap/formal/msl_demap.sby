@@ -1,9 +1,9 @@
 [tasks]
-prove
+p32
 
 [options]
-prove: mode prove
-prove: depth 4
+mode prove
+depth 4
 
 [engines]
 smtbmc bitwuzla
