@@ -3502,9 +3502,8 @@ No test applies unequal biases.
 Checkers, proofs and test limits
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-- The progress bound is proved with the step settings held constant during
-  a run, because a ``TIMEOUT`` written in mid-step changes the bound of that
-  step. Simulation checks it only while the settings are unchanged.
+- The control proofs run in all three builds, but ``msl_chain`` and
+  ``msl_demap`` run at P = 32 only.
 - The commit-chain proof (``msl_chain``) covers the setting registers in the
   top module of each unit, not how the lanes use them, which only
   simulation checks. Its checker ``msl_commit_chain_chk`` fired on a

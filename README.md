@@ -80,7 +80,7 @@ make lint elab formal test mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the large and small builds |
 | `make elab` | Yosys reads each build, rejects latches and runs `check -assert` |
-| `make formal` | SymbiYosys proofs of the sequencer, the commit path through every unit and the LLR stream (47 processor seconds) |
+| `make formal` | SymbiYosys proofs of the sequencer, the commit path through every unit and the LLR stream, the control proofs in all three builds (93 processor seconds) |
 | `make test` | The CI tier, `dv/tests.list`: every unit testbench at least once (the FFT, dispersion, Godard detector and demapper testbenches in the large build), both full-width end-to-end runs, the large-build reset and backpressure tests, one case of every top-level flow in its smallest build, and every test that a mutant names |
 | `make regress` | Every test of `dv/tests.list` and `dv/long_tests.list` in one run |
 | `make sim TEST="name ..."` | The named tests, from either list |
@@ -175,7 +175,6 @@ or `make regress` and fail neither. Each is measured in
 - The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks.
 - `signoff.tcl` falls back to placement parasitics without a warning when the flow leaves no SPEF file, so a missing extraction can pass unnoticed.
 - Gate level has run `top_e2e_p32` with the control netlist only, because the frame netlist was not run at the top level, the flat carrier recovery was stopped after an hour and the other units are not synthesized flat.
-- The progress bound is proved with the step settings held constant during a run, because a timeout written in mid-step changes that step's bound.
 - The commit-chain proof covers the setting registers of each unit and not how its lanes use them, because the lanes are black boxes in the proof, so only simulation checks them.
 - `msl_phase_slip_chk` skips the slip count of blocks whose turn cannot be read, because it reads the turn back from the symbols, and it is bound to `msl_top` only.
 - No P = 32 test can kill mutant m24, because a P = 32 block holds one sub-block.
