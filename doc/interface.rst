@@ -125,15 +125,42 @@ Clock and latency
 Every input is sampled and every output is driven on the rising edge of
 ``clk``. Nothing in the datapath stalls, so a block on the ADC ports in cycle
 t leaves on ``m_axis_tdata`` in cycle t + L, where L is the sum of the unit
-latencies below. After the alignment step an output block is assembled from
-two ADC blocks when the superframe does not start at lane 0. L is then
-counted from the ADC block that holds its last symbol, so the block leaves
-L + 1 cycles after the ADC block that holds its first symbol. The ingest
-delays each lane by its ``CFG_SKEW`` setting plus one fixed sample, so with a
-common skew of I samples a symbol moves I + 1 samples later. The ADC block of
-the last symbol is the one that holds it after that delay. The reduced P = 32 configuration has L = 125. L does not depend on the format, the window, the
-dispersion bank or the tap values. A beat that is held by backpressure
-leaves later, as described under "LLR output".
+latencies below. The reduced P = 32 configuration has L = 125. L does not
+depend on the format, the window, the dispersion bank or the tap values. A
+beat that is held by backpressure leaves later, as described under "LLR
+output".
+
+The symbols of an output block are not those of one ADC block, because three
+units move the samples later before the equalizer takes its symbols from
+them.
+
+.. list-table:: Sample delays ahead of the equalizer
+   :header-rows: 1
+
+   * - Unit
+     - Delay in samples
+   * - Ingest
+     - I + 1, where I is the common ``CFG_SKEW`` setting in whole samples
+   * - Timing interpolator
+     - The NCO delay D + mu (``TIM_STATUS``), rounded to the nearest whole
+       sample
+   * - Dispersion compensation
+     - The bulk delay d of the active bank, in whole samples
+
+Number the samples of a lane across blocks, so that sample n of the ADC block
+in cycle c has position cS + n, and let G be the sum of the three delays. A
+symbol whose centre is at position a is counted in ADC block
+floor((a + G) / S). Every beat that is not held leaves exactly L cycles after
+the ADC block of its last symbol.
+
+The alignment step adds S - 2o samples to the NCO delay for a frame offset o
+other than zero (control specification, section "Alignment"), so G depends on
+the frame offset. If you count from the ADC block of the last symbol after
+the ingest delay alone, the latency is L + floor((D + d + M) / S), with D the
+rounded NCO delay and M the index of the equalizer tap that carries the
+symbol (the centre tap of the start taps, 7 at P = 32). At P = 32 with a flat
+bank at d = 0 and an NCO delay of zero before the alignment step, that count
+gives 126 cycles for o = 1 to 3 and 125 for every other offset.
 
 .. list-table:: ADC-to-LLR latency in cycles
    :header-rows: 1

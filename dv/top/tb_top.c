@@ -32,7 +32,7 @@ typedef struct {
   long long sf;
   int last_pos;
 
-  /* Ingest delay in samples, the programmed skew plus the fixed sample */
+  /* Delay ahead of the equalizer in samples: ingest, NCO and bank */
   int delay_samples;
 } tb_tx_t;
 
@@ -58,7 +58,7 @@ typedef struct {
   long long beats_scored;
 
   /* Latency of beats that were not held, from the ADC block that holds the last symbol after
-     the ingest delay and from the ADC block of the first symbol */
+     the delay ahead of the equalizer and from the ADC block of the first symbol */
   long long latency_min;
   long long latency_max;
   long long first_min;
@@ -226,7 +226,7 @@ void tb_ber_tx(void *handle, long long cycle, const svOpenArrayHandle bits_x,
   }
 }
 
-/* Common ingest delay of the lanes in samples, which moves a late lane into the next block */
+/* Sample delay ahead of the equalizer, which moves a late lane into a later block */
 void tb_ber_delay(void *handle, int samples) { ((tb_ber_t *)handle)->tx->delay_samples = samples; }
 
 static int beat_llr(const uint32_t *tdata, int slot_index, int slots, int bit) {
@@ -305,6 +305,13 @@ static int unused_slot_filled(const tb_ber_t *ber, const uint32_t *tdata, const 
   return 0;
 }
 
+/* Round a quotient down, also for a negative delay */
+static long long floor_div(long long numerator, long long denominator) {
+  long long quotient = numerator / denominator;
+  if (numerator % denominator != 0 && (numerator < 0) != (denominator < 0)) quotient--;
+  return quotient;
+}
+
 /* Score one beat of a paired superframe and take its latency */
 static void check_beat(tb_ber_t *ber, const tb_beat_t *beat) {
   static const int bits_of[4] = {2, 4, 5, 6};
@@ -334,7 +341,7 @@ static void check_beat(tb_ber_t *ber, const tb_beat_t *beat) {
     ber->unmatched_blocks++;
     return;
   }
-  last += (2 * ber->tx->lane[slot][last_pos] + ber->tx->delay_samples) / (2 * ber->p);
+  last += floor_div(2 * ber->tx->lane[slot][last_pos] + ber->tx->delay_samples, 2 * ber->p);
 
   /* Take the latency of a beat that was not held */
   latency = beat->cycle - last;

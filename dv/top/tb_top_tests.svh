@@ -3,14 +3,18 @@
 localparam int LOCKED_STEP = 9;
 
 // ADC-to-LLR latency L of the interface specification, counted from the ADC block that holds
-// the last symbol of an output block
+// the last symbol of an output block once the ingest, NCO and bank delays have moved it
 localparam int SPEC_LATENCY = P == 128 ? 134 : (P == 64 ? 129 : 125);
 int spec_latency = SPEC_LATENCY;
 
 // Common skew of every lane in samples. The ingest delays each lane by its skew plus one fixed
-// sample, so the last symbol of a block is counted in the ADC block that holds it after that
-// delay.
+// sample.
 localparam int ING_SKEW = 5;
+
+// Sample delay ahead of the equalizer that the latency count uses
+bit latency_follows_nco = 1'b0;
+int latency_bank_delay = 0;
+int latency_delay = ING_SKEW + 1;
 
 longint missing_blocks = 0;
 longint bubbles = 0;
@@ -57,7 +61,10 @@ task automatic program_receiver(input int format, input real bank_cd = 0.0,
   // Five samples of common skew keep the ingest delay even, so the symbol centres land on
   // even lanes where the Godard detector has its stable zero
   for (int k = 0; k < 4; k++) apb_write(tb_reg("CFG_SKEW0") + 4 * k, ING_SKEW * 64);
-  tb_ber_delay(ber, ING_SKEW + 1);
+  latency_bank_delay = int'(bank_delay);
+  latency_delay = ING_SKEW + 1 + latency_bank_delay;
+  latency_follows_nco = 1'b1;
+  tb_ber_delay(ber, latency_delay);
   apb_write(tb_reg("CFG_TIM"), 2 | (0 << 8));
   apb_write(tb_reg("CFG_EQ"), 7 | (9 << 8) | (8 << 16));
   apb_write(tb_reg("CFG_FRQ"), frq_kc | (1 << 8) | (3 << 16));
@@ -108,6 +115,21 @@ task automatic wait_lock(input longint limit);
   $display("[%0d] locked, first LLR beat", cycle);
 endtask
 
+// Take the model's NCO delay into the latency count whenever the LLR stream starts. The
+// alignment step has set it by then, and it holds for the whole stream on a channel without
+// clock drift. Sample on the falling edge so that the first beat of the stream is counted
+// with it.
+always @(negedge clk) begin
+  static bit was_valid = 1'b0;
+  if (latency_follows_nco && compare_on && m_axis_tvalid && !was_valid) begin
+    latency_delay = ING_SKEW + 1 + latency_bank_delay + model_nco_delay();
+    tb_ber_delay(ber, latency_delay);
+    $display("[%0d] latency counted through a delay of %0d samples (ingest, NCO and bank)",
+             cycle, latency_delay);
+  end
+  was_valid = m_axis_tvalid;
+end
+
 // Count missing blocks and bubbles in the accepted stream
 always @(posedge clk) begin
   static int last = -1;
@@ -142,8 +164,8 @@ task automatic check_traffic(input int count, output string reason);
   for (int f = 0; f < FIELDS; f++) probe_total += probe_count[f];
   $display("[%0d] %0d beats, %0d payload bits, %0d bit errors, %0d blocks matching no sent superframe, %0d output mismatches, %0d APB mismatches, %0d unit boundary mismatches",
            cycle, beats, bits, errors, unmatched, mismatches, apb_mismatches, probe_total);
-  $display("[%0d] ADC-to-LLR latency over %0d blocks: %0d to %0d cycles (specified %0d) from the ADC block of the last symbol after the %0d-sample ingest delay, %0d to %0d from the ADC block of the first symbol",
-           cycle, blocks, latency_min, latency_max, spec_latency, ING_SKEW + 1, first_min,
+  $display("[%0d] ADC-to-LLR latency over %0d blocks: %0d to %0d cycles (specified %0d) from the ADC block of the last symbol after a delay of %0d samples, %0d to %0d from the ADC block of the first symbol",
+           cycle, blocks, latency_min, latency_max, spec_latency, latency_delay, first_min,
            first_max);
   if (held != 0)
     $display("[%0d] %0d held beats, the earliest leaving %0d cycles after its last symbol", cycle,
