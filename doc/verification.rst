@@ -1540,8 +1540,9 @@ the spread of one run.
      - 134 cycles large, 129 small and 125 at P = 32, equal to the
        specification and the same for every block of the run. The count
        starts at the ADC block that holds the last symbol of the block after
-       the ingest delay. Counted from the ADC block of its first symbol, the
-       latency is 135, 130 and 126 cycles. The limit is 600 cycles.
+       the ingest, NCO and bank delays of ``doc/interface.rst``. At P = 32
+       the frame offsets 0, 1, 63, 1234, 3328, 3330 to 3335 and 7000 give
+       125 in every run. The limit is 600 cycles.
      - ``top_e2e_large``, ``top_e2e_small``, ``top_e2e_p32``
    * - End-to-end QPSK on a clean channel, cold start through the sequencer
      - No bit error in 62,992 payload bits in the large build (frame at
@@ -3639,8 +3640,8 @@ are named where they carry the check.
      - passing
    * - ADC-to-LLR latency fixed and at most 600 cycles
      - ``top_e2e_*`` and every top-level test
-     - passing (134, 129 and 125 cycles), known failure at the P = 32 frame
-       offsets 3332 and 3333 (``top_e2e_offset3333_p32``, fixed at 126 cycles)
+     - passing (134, 129 and 125 cycles), ``top_e2e_offset3333_p32``
+       included
    * - RTL bit-exact with the C model
      - every testbench
      - passing
@@ -3698,8 +3699,7 @@ are named where they carry the check.
    * - Core reset with a commit pending, staged or travelling
      - ``ctrl_reset_commit*``, ``top_reset_commit_p32*``, proof
        ``msl_chain``
-     - passing, ``top_reset_commit_p32`` known failure on its latency alone
-       (frame offset 3333)
+     - passing
    * - Bus reset alone with a commit pending, access in the first cycle
        after it
      - ``ctrl_reset_bus``, ``top_reset_bus_*``, ``top_regs_*``
