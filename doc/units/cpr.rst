@@ -248,6 +248,15 @@ larger A lowers that level at the cost of phase-noise tracking. The 32QAM
 estimate rests on the lifted inner ring, one symbol in eight, so at low Es/N0
 its error is set by the additive noise on those symbols instead.
 
+The number of inner-ring symbols in a window follows the data. At A = 96 a
+window holds one inner-ring payload symbol or none with a probability of
+about 6e-5, which is about once in 34 superframes over both polarizations.
+Its estimate then rests on the outer points and can be off by 10 to 15
+degrees, which takes outer points across a decision boundary. 32QAM at
+A = 96 therefore has an error floor of its own even on a clean channel, in
+bursts of up to about 20 symbols within one sub-block. The probability falls
+to about 1e-6 at A = 128 and to about 2e-8 at A = 160.
+
 Unwrapping
 ----------
 

@@ -368,11 +368,14 @@ Format change
 
 The output level follows the taps, and the grids of the formats differ in
 rms (QPSK 181.0, 16QAM 202.4, 32QAM 214.7 and 64QAM 259.2 LSB) while the
-launch power does not change. When a block with ``TAG_COMMIT`` is on the input
+launch power does not change. When a block with ``TAG_PRE`` is on the input
 and the format on ``reg_stg_cfg`` differs from the active one, every tap is
-scaled by the gain K of the pair at the end of that cycle. The commit block is
-filtered with the old taps, and the next block is the first to use the new
-ones. Each accumulator part becomes
+scaled by the gain K of the pair at the end of that cycle. The ``TAG_PRE``
+block is filtered with the old taps, and the commit block in the next cycle is
+the first to use the new ones, so that no symbol of the new format leaves with
+the gain of the old one. This matters in the large build, where the commit
+block holds payload after the sync word. The active format itself still
+changes with the commit block. Each accumulator part becomes
 
 .. code-block:: none
 
@@ -385,11 +388,14 @@ cycle, the start taps are loaded and not scaled. If ``seq_eq_swap`` is high in
 the same cycle, the rows are exchanged and then scaled.
 
 The gain is taken from a copy registered one cycle earlier, so the format field
-of ``reg_stg_cfg`` must hold its value in the cycle before a commit block, and
-two commit blocks must never arrive in consecutive cycles. The control block
-meets both, because the staging set loads at least two cycles before its
-commit and commits are at least 8 sub-blocks apart. A commit that breaks the
-rule scales the taps by a stale gain.
+of ``reg_stg_cfg`` must hold its value in the cycle before a ``TAG_PRE`` block,
+and two ``TAG_PRE`` blocks must never arrive in consecutive cycles. The
+control block meets both, because the staging set loads at least one cycle
+before ``TAG_PRE`` leaves the sequencer, the block needs L_TIM + L_CDC more
+cycles to reach the equalizer, and commits are at least 8 sub-blocks apart. A
+``TAG_PRE`` block that breaks the rule scales the taps by a stale gain, and a
+``TAG_PRE`` block without a commit block after it scales the taps without
+changing the active format.
 
 .. list-table:: Tap gain K at a format change
    :header-rows: 1
@@ -470,7 +476,8 @@ The unit testbench (``dv/units/equalizer``) drives the unit and the C
 reference model with the same stimulus every cycle and compares every output
 port bit for bit. It starts the unit from random initial state with the bound
 checkers on. Each scenario runs in the P = 32, small and large builds on its
-own seed, as listed in ``dv/tests.list``.
+own seed, as listed in ``dv/tests.list``. Every commit block follows its
+``TAG_PRE`` block in the next cycle, as the control unit sends them.
 
 .. list-table::
    :header-rows: 1

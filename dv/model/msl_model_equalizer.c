@@ -222,12 +222,16 @@ void msl_equalizer_step(msl_equalizer_model_t *m, const msl_equalizer_in_t *in,
   }
   if (m->since_reset < EQ_LATENCY) m->since_reset++;
 
-  /* Load the settings with a commit block */
+  /* Rescale after the block before a commit block, so the commit block sees the new gain */
   gain = 0;
-  if ((in->cdc_tag >> MSL_TAG_COMMIT) & 1) {
+  if ((in->cdc_tag >> MSL_TAG_PRE) & 1) {
     int fmt = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FMT_LSB, 2);
     if (fmt != m->fmt) gain = fmt_gain[m->fmt][fmt];
-    m->fmt = fmt;
+  }
+
+  /* Load the settings with a commit block */
+  if ((in->cdc_tag >> MSL_TAG_COMMIT) & 1) {
+    m->fmt = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FMT_LSB, 2);
     m->mu_cma = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_CMA_LSB, 4);
     m->mu_rde = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_RDE_LSB, 4);
     m->mu_dd = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_DD_LSB, 4);

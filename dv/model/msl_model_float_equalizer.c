@@ -168,10 +168,12 @@ void msl_equalizer_float_step(msl_equalizer_float_t *m, const msl_equalizer_fin_
   }
 
   gain = 0.0;
-  if ((in->cdc_tag >> MSL_TAG_COMMIT) & 1) {
+  if ((in->cdc_tag >> MSL_TAG_PRE) & 1) {
     int fmt = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FMT_LSB, 2);
     if (fmt != m->fmt) gain = feq_grid_rms[fmt] / feq_grid_rms[m->fmt];
-    m->fmt = fmt;
+  }
+  if ((in->cdc_tag >> MSL_TAG_COMMIT) & 1) {
+    m->fmt = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_FMT_LSB, 2);
     m->mu_cma = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_CMA_LSB, 4);
     m->mu_rde = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_RDE_LSB, 4);
     m->mu_dd = (int)msl_cfg_field(in->reg_stg_cfg, MSL_CFG_EQ_MU_DD_LSB, 4);

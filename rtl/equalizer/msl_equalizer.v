@@ -192,7 +192,9 @@ module msl_equalizer (
   end
 
   // Look up the tap gain of a format change
-  assign eq_rescale = eq_commit && (reg_stg_cfg[CFG_FMT_LSB+:2] != eq_fmt);
+  // Rescale after the block before the commit block, so that the commit block is already filtered
+  // with the gain of its own format. The active format is still the old one in that cycle.
+  assign eq_rescale = cdc_tag[TAG_PRE] && (reg_stg_cfg[CFG_FMT_LSB+:2] != eq_fmt);
 
   always @(*) begin
     case ({

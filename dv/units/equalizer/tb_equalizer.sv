@@ -88,6 +88,7 @@ module tb_equalizer;
   int checks;
   int since_commit = 8;
   int since_stage = 2;
+  bit pre_last = 1'b0;
   string failure;
 
   // Stimulus and model values of the current cycle
@@ -610,7 +611,7 @@ module tb_equalizer;
         reg_eq_tap_addr = W_EQ_TAPADDR'($urandom_range(0, (1 << W_EQ_TAPADDR) - 1));
         cdc_tag[TAG_VALID] = ($urandom_range(0, 15) != 0);
         for (int b = TAG_SFS; b < TAG_BIDX_LSB; b++) cdc_tag[b] = ($urandom_range(0, 7) == 0);
-        if ($urandom_range(0, 99) == 0) begin
+        if (!pre_last && $urandom_range(0, 99) == 0) begin
           set_cfg_field(CFG_FMT_LSB, 2, $urandom_range(0, 3));
           set_cfg_field(CFG_EQ_MU_CMA_LSB, 4, $urandom_range(0, 15));
           set_cfg_field(CFG_EQ_MU_RDE_LSB, 4, $urandom_range(0, 15));
@@ -622,13 +623,21 @@ module tb_equalizer;
           resets++;
           since_stage = 0;
         end
-        if (since_commit < 8 || since_stage < 2 || !rst_n) cdc_tag[TAG_COMMIT] = 1'b0;
-        since_commit = cdc_tag[TAG_COMMIT] ? 0 : since_commit + 1;
+        if (since_commit < 8 || since_stage < 2 || !rst_n) cdc_tag[TAG_PRE] = 1'b0;
+        since_commit = cdc_tag[TAG_PRE] ? 0 : since_commit + 1;
         since_stage++;
+        commit = cdc_tag[TAG_PRE];
       end
     endcase
 
-    if (scenario != SC_RANDOM) cdc_tag[TAG_COMMIT] = commit;
+    // Send each commit block one cycle after its TAG_PRE block, as the control unit does
+    if (scenario == SC_RANDOM) begin
+      cdc_tag[TAG_COMMIT] = pre_last && rst_n;
+    end else begin
+      cdc_tag[TAG_PRE] = commit;
+      cdc_tag[TAG_COMMIT] = pre_last;
+    end
+    pre_last = commit && rst_n;
     block_index++;
   endtask
 
