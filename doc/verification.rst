@@ -2087,10 +2087,10 @@ Cases
      - ``frame_switch_*`` (unit) and ``top_slip_switch_*`` (top level,
        QPSK to 32QAM on a noise-free channel with slips in the switch
        superframe)
-     - unit passing. At the top level every slip is corrected and counted
-       and every block carries the new format, but 10 to 30% of the 32QAM
-       symbols of the first two superframes are in error, with or without
-       slips (known failure)
+     - unit passing, ``top_slip_switch_p32`` and ``top_slip_switch_large``
+       passing. ``top_slip_switch_small`` corrects and counts every slip but
+       has 23 wrong 32QAM symbols from the phase estimate of windows with
+       one inner-ring symbol (known failure)
    * - Cycle slips injected by the channel, corrected from the next pilot on
        and counted
      - ``top_slips_p32``, ``top_slips_small``, ``top_slips_large`` (quadrant
@@ -3308,21 +3308,40 @@ Format switch with slips
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 After a commit from QPSK to 32QAM on a clean channel, 10 to 30% of the 32QAM
-symbols of the first two superframes carried bit errors. Three causes were
+symbols of the first two superframes carried bit errors. Four causes were
 found and fixed:
 
 - the truncated Gram-Schmidt step of the ingest,
 - the 32QAM estimator self-noise of the carrier recovery, where the inner
   ring is now lifted by three bits,
 - the gain of the equalizer, which now scales by the ratio of the grid rms
-  values at the commit block.
+  values at a format change,
+- the time of that scaling. The equalizer scaled its taps after the commit
+  block, so that block left at 0.84 of the 32QAM level. In the large build it
+  carries payload after the sync word, and 4 of those symbols were wrong in
+  ``top_slip_switch_large``. The taps are now scaled after the ``TAG_PRE``
+  block.
 
-``top_slip_switch_p32`` now passes, with the slips of that superframe
-corrected and counted. ``top_slip_switch_small`` (``make regress``) now
-corrects and counts every slip, but 14 symbols of the first 32QAM
-superframe after the commit carry one or two bit errors on the noise-free
-channel. ``top_slip_switch_large`` failed in the last complete ``make regress``,
-and its cause was not looked into. Both stay in the list.
+``top_slip_switch_p32`` and ``top_slip_switch_large`` now pass, with the
+slips corrected and counted. ``top_slip_switch_small`` also corrects and
+counts every slip. On the noise-free channel, 1 symbol of the first 32QAM
+superframe and 22 of the second carry bit errors, and 24 do so without the
+steps (``+steps=0``). Most of them lie in one sub-block (X, symbols 4385 to
+4414 of the second superframe). Its window holds a single inner-ring symbol,
+so the phase estimate is about 13 degrees off, as the carrier recovery
+specification gives it. With ``+steps=0 +superframes=60`` the test finds 60
+wrong symbols in 61 superframes, 36 of them after the first two. A clean
+channel therefore does not give an error-free 32QAM stream at A = 96 in the
+small build, and the test stays in the list. In the chained model over 61
+superframes, A = 128 left 4 wrong symbols and A = 160 or 192 none, but a
+longer window follows phase noise less well, so the default stays at 96.
+
+After the equalizer change, the equalizer unit tests of all three builds,
+every ``top_switch_*_p32`` and ``top_switch_*_small``, the ``top_reconfig_*``
+cases of P = 32 and small, ``top_switch_qpsk_qam32_large``,
+``top_switch_qam64_qpsk_large`` and the ``msl_chain`` proof were run. The
+other large ``top_switch_*`` and ``top_reconfig_*`` cases ran in ``make
+regress`` on the tree before the change.
 
 Dispersion bank change
 ^^^^^^^^^^^^^^^^^^^^^^
