@@ -675,6 +675,7 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
   int next_step, next_counter, entered;
   int lol_event = 0, timeout_event = 0, rephase = 0, rephase_bidx = 0, align_event = 0;
   int relock_event = 0, arm_ok = 0;
+  uint32_t step_cfg;
   int next_bidx;
   uint32_t next_sf;
   int k;
@@ -730,6 +731,12 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
   decision = model->pending && model->sf == model->target - 1u && model->bidx == model->dp_bidx;
   writable = cd_writable(model, in->cdc_bank_active);
 
+  /* Sample the step register before the access. A SEQ_STEPn write loads at the end of its
+     action cycle, so the sequencer uses the new DWELL and TIMEOUT from the next cycle. */
+  step_cfg = model->step > STEP_IDLE && model->step < STEP_LOCKED
+                 ? step_register(model, model->step)
+                 : 0;
+
   /* Register access in its action cycle */
   if (action && !action_err) {
     int offset = model->req_addr;
@@ -779,9 +786,8 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
         seq_set |= 1u << IRQ_LOCK_LOST;
       }
     } else {
-      uint32_t reg = model->step < STEP_LOCKED ? step_register(model, model->step) : 0;
-      int dwell = (int)(reg & 0xffff);
-      int timeout = (int)(reg >> 16);
+      int dwell = (int)(step_cfg & 0xffff);
+      int timeout = (int)(step_cfg >> 16);
       int condition = 0;
       if ((model->step == STEP_TRACK || model->step == STEP_LOCKED) && in->frm_align_step) {
         align_event = 1;

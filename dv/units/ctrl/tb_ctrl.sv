@@ -351,6 +351,11 @@ module tb_ctrl;
   int m_stages = 0;
   int m_arms = 0;
   logic [31:0] m_step_cfg[1:8];
+  int m_step_bound;
+  int m_step_writes = 0;
+  int m_timeout_cuts = 0;
+  int m_dwell_cuts = 0;
+  int m_bound_hits = 0;
   bit model_on = 1'b1;
   bit model_reset_seen = 1'b0;
   int model_checks = 0;
@@ -390,6 +395,9 @@ module tb_ctrl;
     logic [31:0] arm_sf, d;
     logic los, rng, lost, restart, adv, counted, tmo, alg, cond, rephase, dp, busy;
     logic [3:0] nxt;
+    logic step_write;
+    logic [31:0] step_cfg;
+    int step_index;
     int dwell, timeout, ret, found, bidx_next;
     logic [2:0] code;
     logic apply_ok, cancel_ok, arm_ok, stage;
@@ -407,8 +415,14 @@ module tb_ctrl;
     clear = is_cmd && (core_cmd_data & const_of("CMD_CNT_CLEAR")) != 0;
     arm = is_arm;
     arm_sf = core_cmd_data;
-    if (cmd_now && core_cmd_addr >= addr_of("SEQ_STEP1") && core_cmd_addr <= addr_of("SEQ_STEP8"))
-      m_step_cfg[(core_cmd_addr-addr_of("SEQ_STEP1"))/4+1] = core_cmd_data;
+    step_write = cmd_now && core_cmd_addr >= addr_of("SEQ_STEP1") &&
+        core_cmd_addr <= addr_of("SEQ_STEP8");
+    step_index = step_write ? (core_cmd_addr - addr_of("SEQ_STEP1")) / 4 + 1 : 0;
+    step_cfg = '0;
+    if (step_write)
+      for (int k = 0; k < 4; k++)
+        step_cfg[8*k+:8] = core_cmd_strb[k] ? core_cmd_data[8*k+:8] :
+            m_step_cfg[step_index][8*k+:8];
 
     // Step machine
     los = !ing_valid && m_state != ST_IDLE;
@@ -448,6 +462,13 @@ module tb_ctrl;
         restart = 1'b1;
         tmo = 1'b1;
       end
+    end
+
+    // Count step writes that land on the running step
+    if (step_write && step_index == m_state && nxt == m_state && !restart) begin
+      m_step_writes++;
+      if (step_cfg[31:16] <= m_cnt + 1) m_timeout_cuts++;
+      if (step_cfg[15:0] <= m_cnt + 1) m_dwell_cuts++;
     end
 
     // Alignment
@@ -569,10 +590,14 @@ module tb_ctrl;
     if (rephase || bidx_next == 0 && m_bidx == B - 1) m_sf = m_sf + 1;
     m_bidx = bidx_next;
     m_valid_line = {m_valid_line[L_TIM-2:0], ing_valid};
+
+    // Load a step register after the step machine, since the write is used from the next cycle
+    if (step_write) m_step_cfg[step_index] = step_cfg;
   endtask
 
   task automatic model_compare();
     logic [W_TAG-1:0] tag;
+    int timeout;
     tag = '0;
     tag[TAG_VALID] = m_valid_line[L_TIM-2];
     tag[TAG_SFS] = (m_bidx == 0);
@@ -596,6 +621,18 @@ module tb_ctrl;
     if (seq_delay_adj_en !== m_adj_en) fail("seq_delay_adj_en differs from the model");
     if (m_adj_en && seq_delay_adj !== m_adj)
       fail($sformatf("seq_delay_adj %h, model %h", seq_delay_adj, m_adj));
+    if (u_dut.u_seq.step_cnt_q !== m_cnt[15:0])
+      fail($sformatf("step counter %0d, model %0d", u_dut.u_seq.step_cnt_q, m_cnt));
+
+    // Check the step bound against the largest TIMEOUT the step has held
+    if (m_state >= ST_CD && m_state <= ST_TRACK) begin
+      timeout = m_step_cfg[m_state][31:16];
+      if (m_cnt == 0 || timeout > m_step_bound) m_step_bound = timeout;
+      if (u_dut.u_seq.step_cnt_q > m_step_bound)
+        fail($sformatf("step %0d at counter %0d, past the largest TIMEOUT %0d it held", m_state,
+                       u_dut.u_seq.step_cnt_q, m_step_bound));
+      else if (u_dut.u_seq.step_cnt_q == m_step_bound) m_bound_hits++;
+    end
   endtask
 
   always @(negedge clk) begin
@@ -1179,7 +1216,7 @@ module tb_ctrl;
       begin
         reg_write(addr_of("CMD"), const_of("CMD_START"));
         repeat (cycles / 12) begin
-          pick = $urandom_range(15);
+          pick = $urandom_range(19);
           target = u_dut.u_seq.seq_sf + $urandom_range(3);
           if (pick < 5) apb_xfer(1'b1, addr_of("COMMIT_SF"), target, 4'hF, data, err);
           else if (pick < 6) apb_xfer(1'b1, addr_of("CMD"), const_of("CMD_CANCEL"), 4'hF, data, err);
@@ -1189,7 +1226,8 @@ module tb_ctrl;
             if ($urandom_range(9) == 0) apb_xfer(1'b1, addr_of("CMD"), const_of("CMD_STOP"), 4'hF, data, err);
             else apb_xfer(1'b1, addr_of("CMD"), const_of("CMD_TIM_LOAD"), 4'hF, data, err);
           end else if (pick < 12) apb_xfer(1'b1, addr_of("CFG_EQ"), $urandom, 4'hF, data, err);
-          else apb_xfer(1'b0, addr_of("COMMIT_STATUS"), 0, 4'h0, data, err);
+          else if (pick < 15) apb_xfer(1'b0, addr_of("COMMIT_STATUS"), 0, 4'h0, data, err);
+          else random_step_access(pick < 18);
           if (pick < 9 && err !== m_expect_err)
             fail($sformatf("command %0d: PSLVERR %b, model %b", pick, err, m_expect_err));
           if (pick >= 9 && pick < 12 && err !== m_cmd_pend)
@@ -1201,6 +1239,9 @@ module tb_ctrl;
     tim_range_err <= 1'b0;
     frm_lost <= 1'b0;
     frm_align_step <= 1'b0;
+
+    // Stop the sequencer so that no event lands while the counters are read
+    reg_write(addr_of("CMD"), const_of("CMD_STOP"));
     reg_check(addr_of("MON_LOCK_LOSS"), m_lock_loss);
     reg_check(addr_of("MON_TIMEOUT"), m_timeouts);
     reg_check(addr_of("MON_ALIGN"), m_aligns);
@@ -1208,8 +1249,44 @@ module tb_ctrl;
     $display("[%0d] model: %0d lock losses, %0d timeouts, %0d alignment steps, %0d relocks", cyc,
              m_lock_loss, m_timeouts, m_aligns, m_relocks);
     $display("[%0d] model: %0d arms accepted, %0d stage events", cyc, m_arms, m_stages);
+    $display("[%0d] model: %0d writes to the running step, %0d TIMEOUT and %0d DWELL %s", cyc,
+             m_step_writes, m_timeout_cuts, m_dwell_cuts, "at or below its counter");
+    $display("[%0d] model: %0d cycles with the step counter at its bound", cyc, m_bound_hits);
     if (m_arms == 0 || m_stages < 2 || m_timeouts == 0 || m_relocks == 0)
       fail("random traffic did not reach arms, stages, timeouts and relocks");
+    if (m_timeout_cuts == 0 || m_dwell_cuts == 0)
+      fail("random traffic never wrote DWELL or TIMEOUT below the step counter");
+  endtask
+
+  // Cut a running step with a random SEQ_STEPn write near its counter, then restore the step
+  task automatic random_step_access(input logic write);
+    logic [31:0] data;
+    logic err;
+    int step, dwell, timeout;
+    if (!write) begin
+      apb_xfer(1'b0, addr_of("SEQ_STATUS"), 0, 4'h0, data, err);
+      if (err) fail("SEQ_STATUS read: unexpected PSLVERR");
+      return;
+    end
+
+    // Write DWELL and TIMEOUT near the counter, mostly of the running step
+    step = (m_state >= ST_CD && m_state <= ST_TRACK && $urandom_range(3) != 0) ? m_state :
+        $urandom_range(8, 1);
+    dwell = ($urandom_range(3) == 0) ? $urandom_range(40) : $urandom_range(6);
+    timeout = ($urandom_range(1) == 0) ? $urandom_range(4) : m_cnt + $urandom_range(6);
+    if (timeout > 16'hFFFF) timeout = 16'hFFFF;
+    apb_xfer(1'b1, addr_of($sformatf("SEQ_STEP%0d", step)), {timeout[15:0], dwell[15:0]}, 4'hF,
+             data, err);
+    if (err) fail($sformatf("SEQ_STEP%0d write: unexpected PSLVERR", step));
+
+    // Restore the step a few cycles later with a longer timeout, often in mid-step again.
+    // A DWELL left above TIMEOUT would hold the sequencer in a loop of timeouts.
+    wait_cycles($urandom_range(12));
+    dwell = (step == ST_FRAME) ? 2 : (step == ST_TRACK) ? 5 : 3;
+    timeout = ((step == ST_FRAME) ? 300 : (step == ST_TRACK) ? 200 : 60) + $urandom_range(40);
+    apb_xfer(1'b1, addr_of($sformatf("SEQ_STEP%0d", step)), {timeout[15:0], dwell[15:0]}, 4'hF,
+             data, err);
+    if (err) fail($sformatf("SEQ_STEP%0d write: unexpected PSLVERR", step));
   endtask
 
   // Counters and EVM sums against sums kept here
