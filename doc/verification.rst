@@ -2047,7 +2047,8 @@ cycle of the counterexample that a bounded run of the same harness found.
        counter never ends the step
      - Step within its largest ``TIMEOUT``, cycle 5. A harness that holds
        the settings constant passes with this bug.
-     - Passes, because no test writes ``SEQ_STEPn`` during a run
+     - Passes, because it writes no ``SEQ_STEPn`` during a run.
+       ``ctrl_random`` now does, but was not run on this bug.
    * - Timeout compared with ``>``, one cycle late
      - Step within its largest ``TIMEOUT``, cycle 4. With each failing
        assertion removed in turn, the step within a constant ``TIMEOUT``,
@@ -3755,6 +3756,7 @@ are named where they carry the check.
      - ``top_regs_*``
      - passing
    * - ``SEQ_STEPn`` written in mid-step, used from the next cycle
-     - ``ctrl_step_write*``
-     - known failure (both control models use the value in its write
-       cycle)
+     - ``ctrl_step_write*``, ``ctrl_random*`` (random ``DWELL`` and
+       ``TIMEOUT`` writes to the running step, with the step counter and
+       its largest ``TIMEOUT`` checked every cycle)
+     - passing

@@ -475,7 +475,13 @@ the reset wrapper against the cycle counts above and the C model.
        after a loss of frame), alignment step, counters. Also run at
        P = 32 and in the small build.
    * - ``ctrl_random``
-     - 30,000 cycles of random status inputs and commands, also at P = 32.
+     - 30,000 cycles of random status inputs, commands and ``SEQ_STEPn``
+       writes in mid-step, with the step counter and its bound under those
+       writes checked every cycle, also at P = 32.
+   * - ``ctrl_step_write``
+     - ``DWELL`` and ``TIMEOUT`` written below the step counter in mid-step,
+       with the next step starting at the write cycle + 2. Also run at
+       P = 32.
    * - ``ctrl_monitor``
      - Counters and EVM sums against sums kept in the testbench, exact
        48-bit interval, counter clear, interrupt.
