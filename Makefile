@@ -148,8 +148,13 @@ clean:
 # top_e2e_p32 in Verilator with the GATE_TOP netlists in place of their RTL
 GATE_UNITS ?= ctrl frame
 GATE_TOP ?= ctrl
+
+# Compile the gate-level tb_top with few jobs, because each job can take several GB
+GATE_JOBS ?= 2
+GATE_FLAGS ?=
 gate:
-	$${PYTHON:-python3} dv/gate/gate.py $(GATE_UNITS) --top $(GATE_TOP) --out $(BUILD_DIR)/gate --jobs $(JOBS)
+	$${PYTHON:-python3} dv/gate/gate.py $(GATE_UNITS) --top $(GATE_TOP) --out $(BUILD_DIR)/gate \
+	  --jobs $(GATE_JOBS) $(GATE_FLAGS)
 
 # Lay out the modules of syn/pnr/blocks.list with the OpenROAD flow one at a time, then tabulate them
 PNR_CORES ?= 2

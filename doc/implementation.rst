@@ -1062,7 +1062,15 @@ synthesizes each unit of ``GATE_UNITS`` flat at P = 32 with ``syn/gate.tcl``,
 which runs ``syn/synth.tcl`` with the port buses kept whole so that a netlist
 can replace its unit in ``msl_top``. The ASAP7 cell models are read in place
 from the platform's ``verilog/stdcell`` folder. Netlists and logs are written to
-``build/gate/``, and ``dv/gate/gate.py --reuse`` keeps those of an earlier run.
+``build/gate/``. To keep the netlists and FFT libraries of an earlier run, use
+``make gate GATE_FLAGS=--reuse``.
+
+Each synthesis run is stopped after ``--synth-seconds`` processor seconds
+(1,800 by default) or twice that in wall time, and every synthesis and Icarus
+process is limited to ``--gigabytes`` of address space (10 by default). Both
+are passed in ``GATE_FLAGS``. A run that stops is reported as a failure with
+its times. The ``tb_top`` build compiles with ``GATE_JOBS`` jobs (2 by
+default), because one compile job of a netlist can take several GB.
 
 Each netlist is first taken through reset in Icarus by
 ``dv/gate/tb_gate_reset.v``, where the PDK flop models start at X. The
@@ -1083,36 +1091,96 @@ combinational models and its ``dff.v``, plus ``dv/gate/asap7_flops.v`` for
 DFFASRHQNx1 and DFFHQx4. Checkers bound inside a replaced unit are left out,
 except ``msl_commit_travel_chk``, which sees only the ports of ``msl_ctrl``.
 
+Gate-level results
+^^^^^^^^^^^^^^^^^^
+
+The table gives every unit at P = 32. Synthesis times are wall time on an
+8-core machine shared with other jobs at a load of 10 to 20, with the peak
+memory that Yosys reports.
+
 .. list-table::
    :header-rows: 1
 
    * - Netlist
      - Cells
      - Flops
+     - Flat synthesis
      - Reset from X, Icarus
      - ``top_e2e_p32``, Verilator
    * - ``msl_ctrl``
      - 16,251
      - 3,148
+     - 19 s, 0.3 GB
      - pass, 27 control outputs
      - pass, 94,488 payload bits without error, every LLR, APB read and unit boundary equal to the model, latency 125 cycles
    * - ``msl_frame``
      - 118,498
      - 17,223
+     - 310 s, 7.1 GB
      - pass, 12 control outputs
+     - pass together with ``msl_ctrl``, with the same figures
+   * - ``msl_freq``
+     - 598,298
+     - 31,821
+     - 867 s, 3.0 GB
+     - pass, 2 control outputs (``frq_tag``, ``frq_est``)
+     - not run
+   * - ``msl_ingest``
+     - 914,269
+     - 63,377
+     - 1,018 s, 5.2 GB
+     - not run, the Icarus compile was stopped by the system at 9.6 GB
+     - not run
+   * - ``msl_cpr``
+     -
+     -
+     - stopped unfinished after an hour
+     - not run
+     - not run
+   * - ``msl_timing``
+     -
+     -
+     - not run
+     - not run
+     - not run
+   * - ``msl_demap``
+     -
+     -
+     - not run
+     - not run
+     - not run
+   * - ``msl_equalizer``
+     -
+     -
+     - not run
+     - not run
+     - not run
+   * - ``msl_cdc``
+     -
+     -
+     - not run
+     - not run
      - not run
 
-On an 8-core machine at a load of about 20, ``msl_frame`` took 854 s and 7.3 GB
-to synthesize and 915 s in Icarus, and the first ``tb_top`` build with the
-control netlist took 3,077 s at one compile job, with a 42 s test run. These
-runs were made with ``dv/gate/gate.py`` and the arguments of ``make gate`` plus
-``--reuse``; ``make gate`` itself has not been run end to end.
+Every netlist that was taken through reset left it with every control output
+known. ``make gate GATE_FLAGS=--reuse`` has been run end to end with the
+netlists in the table. Its ``tb_top`` build with the control netlist took
+463 s at two compile jobs and the test ran in 13 s. The build with the
+control and frame netlists (``GATE_TOP="ctrl frame"``) took 929 s and its test
+15 s. Both builds found most of the RTL objects already in the compiler
+cache, and a build from an empty cache took 3,077 s at one compile job. The checkers ``msl_frame_sva`` and
+``msl_frame_slip_chk`` were left out of that build. The frequency netlist was
+not tried at the top level, because it is five times the size of the frame
+netlist.
 
-The gate-level ``top_e2e_p32`` has been run with the control netlist only.
-The frame netlist passed its reset run but was not run at the top level. A
-flat synthesis of the carrier recovery was stopped unfinished after an hour,
-and the ingest, frequency, timing, demapper, equalizer and dispersion
-netlists have not been synthesized flat or simulated.
+The ingest netlist has not been taken through reset, because the Icarus
+compile of its 914,269 cells grew past 9.6 GB and was stopped by the system
+when the machine ran out of memory. The carrier recovery, timing, demapper,
+equalizer and dispersion units have no flat netlist. A flat synthesis of the
+carrier recovery was stopped unfinished after an hour. The other four were not
+started, because their small-build totals above are four to seventeen times
+that of the ingest unit, so their netlists would need even more memory in
+Icarus than this machine had free.
 
 Layout
 ------

@@ -7,6 +7,7 @@ import os
 import re
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -25,8 +26,8 @@ COMBINATIONAL = [
 SEQUENTIAL = "asap7sc7p5t_SEQ_RVT_TT_220101.v"
 UNITS = ["ctrl", "frame", "cpr", "ingest", "freq", "timing", "demap", "equalizer", "cdc"]
 TEST = "top_e2e_p32"
-SYNTH_LIMIT = 1800
-SYNTH_MEMORY = 12 << 30
+SYNTH_SECONDS = 1800
+GIGABYTES = 10
 
 # Sample, symbol and error buses, which the specification leaves undefined until data arrives
 DATA_OUTPUT = re.compile(r"_(x|y)$|_tdata$|^frq_ph$|^cdc_ted$")
@@ -42,29 +43,64 @@ def log(message):
 def run(command, log_path, cwd=REPO, env=None, timeout=None, limit=None):
     """Run a tool with its output in log_path and return its exit code."""
     with open(log_path, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=handle, stderr=subprocess.STDOUT,
+                                   preexec_fn=limit, start_new_session=True)
         try:
-            return subprocess.run(command, cwd=cwd, env=env, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout, preexec_fn=limit).returncode
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             handle.write(f"\ntimeout after {timeout} s\n")
             return "timeout"
+        finally:
+            # Stop what the tool left running (abc outlives a yosys that was killed)
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+            process.wait()
 
 
-def memory_limit():
-    resource.setrlimit(resource.RLIMIT_AS, (SYNTH_MEMORY, SYNTH_MEMORY))
+def limits(gigabytes, seconds=None):
+    """Return the memory and processor-time limits of one tool process."""
+    # Stay under a hard limit set by the caller, because raising it would fail in the child
+    _, hard = resource.getrlimit(resource.RLIMIT_AS)
+    memory = gigabytes << 30
+    if hard != resource.RLIM_INFINITY:
+        memory = min(memory, hard)
+
+    def apply():
+        resource.setrlimit(resource.RLIMIT_AS, (memory, memory))
+        if seconds:
+            # Leave a margin above the soft limit, so that the tool gets SIGXCPU rather than SIGKILL
+            resource.setrlimit(resource.RLIMIT_CPU, (seconds, seconds + 10))
+    return apply
 
 
-def synthesize(unit, out, lib_dir):
+def synthesize(unit, out, lib_dir, seconds, gigabytes):
     netlist = os.path.join(out, f"msl_{unit}.v")
     env = dict(os.environ, TMPDIR="/tmp", MSL_FLIST="rtl/msl_p32.f", MSL_TOP=f"msl_{unit}",
                MSL_PARAMS="", MSL_BOXES="", MSL_EXTRA="", MSL_OUT=netlist[:-2],
                MSL_LIB_DIR=lib_dir, MSL_PERIOD_PS=str(run_synth.PERIOD_PS), MSL_MODE="flat")
     started = time.time()
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
+    if os.path.exists(netlist):
+        os.remove(netlist)
+
+    # Cut the run at the processor limit, and at twice that in wall time on a loaded machine
     rc = run(["yosys", "-q", "-l", netlist[:-2] + ".log", "-c", "syn/gate.tcl"],
-             netlist[:-2] + ".out", env=env, timeout=SYNTH_LIMIT, limit=memory_limit)
+             netlist[:-2] + ".out", env=env, timeout=2 * seconds,
+             limit=limits(gigabytes, seconds))
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    used = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
+    note = f"{time.time() - started:.0f} s wall, {used:.0f} s processor"
+    log_path = netlist[:-2] + ".log"
+    peak = re.findall(r"MEM: ([\d.]+) MB peak", open(log_path).read()) if os.path.exists(log_path) else []
+    if peak:
+        note += f", {float(peak[-1]) / 1024:.1f} GB peak"
     if rc != 0 or not os.path.exists(netlist):
-        return None, f"yosys exit {rc}"
-    return netlist, f"{time.time() - started:.0f} s"
+        if rc == -signal.SIGXCPU or used >= seconds:
+            rc = f"{rc}, processor limit of {seconds} s reached"
+        return None, f"yosys exit {rc}, {note}"
+    return netlist, note
 
 
 def ports(netlist):
@@ -117,7 +153,7 @@ def macro_models(netlist):
             if re.search(rf"\b{os.path.basename(path)[:-3]}\b", text)]
 
 
-def reset_test(unit, netlist, out):
+def reset_test(unit, netlist, out, gigabytes):
     """Run the netlist in Icarus from X through reset and return the verdict."""
     work = os.path.join(out, f"reset_{unit}")
     os.makedirs(work, exist_ok=True)
@@ -127,11 +163,11 @@ def reset_test(unit, netlist, out):
     cells = [os.path.join(CELLS, name) for name in COMBINATIONAL + [SEQUENTIAL, "empty.v"]]
     rc = run(["iverilog", "-g2012", "-o", os.path.join(work, "tb.vvp"), "-I", work,
               "dv/gate/tb_gate_reset.v", netlist] + macro_models(netlist) + cells,
-             os.path.join(work, "compile.log"))
+             os.path.join(work, "compile.log"), limit=limits(gigabytes))
     if rc != 0:
         return f"FAIL (Icarus compile exit {rc}, see {work}/compile.log)"
     rc = run(["vvp", "-n", os.path.join(work, "tb.vvp")], os.path.join(work, "sim.log"),
-             cwd=work, timeout=1800)
+             cwd=work, timeout=1800, limit=limits(gigabytes))
     text = open(os.path.join(work, "sim.log")).read()
     for line in text.splitlines():
         if line.startswith(("X or Z", "reset released", "GATE RESET")):
@@ -265,6 +301,10 @@ def main():
                         help=f"units whose netlists replace their RTL in {TEST}")
     parser.add_argument("--out", default="build/gate")
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--synth-seconds", type=int, default=SYNTH_SECONDS,
+                        help="processor seconds allowed to each flat synthesis")
+    parser.add_argument("--gigabytes", type=int, default=GIGABYTES,
+                        help="address space allowed to each synthesis and Icarus process")
     parser.add_argument("--reuse", action="store_true",
                         help="keep the netlists and FFT libraries already in --out")
     args = parser.parse_args()
@@ -280,14 +320,14 @@ def main():
             log(f"msl_{unit}: netlist of an earlier run kept")
         else:
             log(f"synthesizing msl_{unit}")
-            netlist, note = synthesize(unit, out, lib_dir)
+            netlist, note = synthesize(unit, out, lib_dir, args.synth_seconds, args.gigabytes)
             log(f"msl_{unit}: {note}")
             if netlist is None:
                 verdicts.append((unit, "synthesis", f"FAIL ({note})"))
                 continue
         netlists[unit] = netlist
         log(f"msl_{unit}: reset from X in Icarus")
-        verdicts.append((unit, "reset from X", reset_test(unit, netlist, out)))
+        verdicts.append((unit, "reset from X", reset_test(unit, netlist, out, args.gigabytes)))
 
     if args.top:
         missing = [unit for unit in args.top if unit not in netlists]
