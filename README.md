@@ -141,7 +141,7 @@ every figure are in `doc/implementation.rst`.
 |---|---|---|
 | `make synth` | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
 | `make pnr` | 15 of the 44 lines of `syn/pnr/blocks.list`, all passing at both corners | partly |
-| `make gate` | control and frame netlists leave reset from X with every control output known, `top_e2e_p32` passes with the control netlist | partly |
+| `make gate` | control, frame and frequency netlists leave reset from X with every control output known, `top_e2e_p32` passes with the control and frame netlists in place | partly |
 
 ## Known issues
 
@@ -174,7 +174,9 @@ or `make regress` and fail neither. Each is measured in
 - `make pnr` has no passing layout for 29 of its 44 lines, because `seq_small` stopped in routing and the rest were not run for machine time.
 - The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks.
 - `signoff.tcl` falls back to placement parasitics without a warning when the flow leaves no SPEF file, so a missing extraction can pass unnoticed.
-- Gate level has run `top_e2e_p32` with the control netlist only, because the frame netlist was not run at the top level, the flat carrier recovery was stopped after an hour and the other units are not synthesized flat.
+- The ingest netlist has not been taken through reset, because the Icarus compile of its 914,269 cells needs more than the 9.6 GB that the shared machine had free.
+- The carrier recovery, timing, demapper, equalizer and dispersion units have no flat netlist, because the flat carrier recovery did not finish in an hour and the others are 4 to 17 times the ingest unit in the small build.
+- Gate-level `top_e2e_p32` has run with the control and frame netlists only, because the frequency netlist (598,298 cells) has not been tried in the Verilator build.
 - The commit-chain proof covers the setting registers of each unit and not how its lanes use them, because the lanes are black boxes in the proof, so only simulation checks them.
 - `msl_phase_slip_chk` skips the slip count of blocks whose turn cannot be read, because it reads the turn back from the symbols, and it is bound to `msl_top` only.
 - No P = 32 test can kill mutant m24, because a P = 32 block holds one sub-block.
