@@ -15,21 +15,27 @@ all: lint elab formal test
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 ALL_LISTS := --list dv/tests.list --list dv/long_tests.list
 
-# Run the CI tier
+# Run the CI tier with coverage, then report RTL line, branch and cover point coverage
 test:
-	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS)
+	$(call coverage_run,)
 
 # Run the tests named in TEST, from either list
 sim:
 	@[ -n "$(TEST)" ] || { echo "name the tests with TEST=\"name ...\""; exit 1; }
 	dv/run_tests.sh --build-dir $(BUILD_DIR) --jobs $(JOBS) $(ALL_LISTS) $(TEST)
 
-# Run the CI tier, or the tests named in TEST, with coverage, then report RTL line, branch and cover point coverage
+# Run the tests named in TEST, or the CI tier, as make test does
 coverage:
-	rm -rf $(BUILD_DIR)/cov/*/run; \
-	dv/run_tests.sh --coverage --build-dir $(BUILD_DIR)/cov --jobs $(JOBS) $(if $(TEST),$(ALL_LISTS) $(TEST)); rc=$$?; \
-	$${PYTHON:-python3} dv/coverage/report.py --build-dir $(BUILD_DIR)/cov || rc=1; \
+	$(call coverage_run,$(if $(TEST),$(ALL_LISTS) $(TEST)))
+
+# Coverage builds share the folders of make sim, because a mutant copy finds the objects of
+# make test in ccache only at the same depth. Old runs are cleared so that the report reads this one.
+define coverage_run
+	rm -rf $(BUILD_DIR)/*/run; \
+	dv/run_tests.sh --coverage --build-dir $(BUILD_DIR) --jobs $(JOBS) $(1); rc=$$?; \
+	$${PYTHON:-python3} dv/coverage/report.py --build-dir $(BUILD_DIR) || rc=1; \
 	exit $$rc
+endef
 
 # Run every test of both lists
 regress:
@@ -68,11 +74,12 @@ formal:
 
 # Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test, JOBS shared by the copies
 MUTANT_PARALLEL ?= $(shell echo $$(( $(JOBS) > 4 ? $(JOBS) / 2 : 2 )))
-# With test in the same command the mutants wait for it, and its passing runs are the baselines
-mutants: $(filter test,$(MAKECMDGOALS))
+# With test or coverage in the same command the mutants wait for it, and its passing runs are the
+# baselines. The copies build with coverage as make test does, so that they find its objects in ccache.
+mutants: $(filter test coverage,$(MAKECMDGOALS))
 	MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants JOBS=$(JOBS) MUTANT_PARALLEL=$(MUTANT_PARALLEL) \
-	  MUTANT_BASELINE=$(if $(filter test,$(MAKECMDGOALS)),$(abspath $(BUILD_DIR))) \
-	  dv/mutants/run.sh $(MUTANTS)
+	  MUTANT_BASELINE=$(if $(filter test coverage,$(MAKECMDGOALS)),$(abspath $(BUILD_DIR))) \
+	  TEST_COVERAGE=1 dv/mutants/run.sh $(MUTANTS)
 
 # Measure the fixed-point receiver model against its floating-point twin in both builds
 accuracy:

@@ -1770,25 +1770,55 @@ Invariants
 Coverage
 --------
 
-``make coverage`` runs the CI tier with Verilator line and cover point
+``make test`` builds and runs the CI tier with Verilator line and cover point
 collection (``--coverage-line --coverage-user``), merges the data of the
-passing runs with ``verilator_coverage`` into
-``build/cov/coverage/merged.dat``, and reports line and branch coverage of
-the files under ``rtl/``, per unit and in total, together with the cover
-points of ``dv/coverage/``. ``make coverage TEST="name ..."`` runs only the
-named tests. The target fails when lines or branches are below 90% or a cover
-point is missed. It is not part of ``.ci/run``.
+passing runs with ``verilator_coverage`` into ``build/coverage/merged.dat``,
+and reports line and branch coverage of the files under ``rtl/``, per unit
+and in total, together with the cover points of ``dv/coverage/``. ``make
+coverage`` does the same, and ``make coverage TEST="name ..."`` runs only the
+named tests of either list. ``make sim`` and ``make regress`` build the same
+testbench folders without coverage, so the first build after a switch
+verilates again and takes most of its objects from ccache. The copies of
+``make mutants`` build with coverage too (``TEST_COVERAGE=1``), because a copy
+finds the objects of ``make test`` in ccache only when its compiler commands
+are the same.
+
+The report fails in any of these cases:
+
+- no run passed, or a passing run wrote no coverage data,
+- a line of a coverage data file cannot be parsed,
+- a file under ``rtl/`` has no point in the merged data and is not
+  excluded as a whole file, so no test compiled it,
+- lines or branches are below 90% of the total after the exclusions,
+- a cover point was never hit.
 
 A line counts as covered when every point that Verilator places on it was
-hit. A branch is one arm of an ``if``, ``else`` or ``case`` item. Each point is
-summed over every instance and every run. Missed lines are listed in
-``build/cov/coverage/missed.txt``, and RTL files that no test compiled are
-named in the report. Exclusions are rows of ``dv/coverage/exclusions.tsv``,
-each with its reason, and there are none yet, because the data of the whole
-tier has not been read.
+hit. A branch is one arm of an ``if``, ``else`` or ``case`` item. Each point
+is summed over every instance and every run. The cover points are counted
+from their declarations as well, so a point of a unit that no test
+elaborated is reported as missed. Missed lines are listed per file in
+``build/coverage/missed.txt``.
+
+A coverage build takes its ``main`` from ``dv/coverage/msl_cov_main.cpp``
+instead of Verilator's ``--main``. It writes the counts before the final
+blocks run, because the final block of a hierarchical block deletes that
+block's model together with its counters. With the main of ``--main``, the
+small top-level runs stopped with a segmentation fault while they wrote the
+data, because the counts of every hierarchical block were read after its
+model was deleted.
+
+The FFT libraries are built without coverage, because Verilator 5.052
+writes the counts of a ``--lib-create`` model after freeing them. The
+P = 32 FFT testbench of a coverage run therefore compiles its cores flat to
+measure them. Transition bins use literal state values, because a
+parameter in a transition bin stops Verilator.
+
+Cover points
+^^^^^^^^^^^^
 
 The covergroups are bound from ``dv/coverage/`` and compiled only in a
-coverage build. They hold 92 cover points:
+coverage build. Crosses are plain crosses of two coverpoints, because
+Verilator ignores ``binsof``. They hold 124 cover points.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1799,7 +1829,7 @@ coverage build. They hold 92 cover points:
      - The 10 sequencer states, the 40 state changes that the step logic
        can make, and 4 restarts of a step in place
    * - ``msl_regs_cov.sv``
-     - Every row of the requests-that-meet table of ``doc/interface.rst``:
+     - Every row of the requests-that-meet table of ``doc/registers.rst``:
        START with STOP, CANCEL in the decision-point cycle, an arm in a
        loss, timeout or re-phase cycle, an arm while staged or travelling, a
        pending commit cancelled by loss, a shadow or ``CD_DATA`` write while
@@ -1807,28 +1837,176 @@ coverage build. They hold 92 cover points:
        clear with its setting event, ``CNT_CLEAR`` with a counter event, and
        an APB transfer during either reset
    * - ``msl_datapath_cov.sv``
-     - The 4 formats and the 8 window values of the carrier recovery, an A
-       change that grows or shrinks the window while it holds old
-       sub-blocks, a 32QAM input exactly on L (a cover property, because a
-       covergroup inside a hierarchical block gets undefined counts), a
-       frequency word within 5% of the range edge, a slip in the superframe
-       of a format switch, saturation within 8 cycles of a bank swap, and
+     - The 4 formats, the 8 window values and their 32 pairs at the carrier
+       recovery, an A change that grows or shrinks the window while it
+       holds old sub-blocks, a 32QAM input exactly on L (a cover property,
+       because the estimator is a hierarchical block), a frequency word
+       within 5% of either range edge, a slip in the superframe of a format
+       switch, saturation within 8 cycles before or after a bank swap, and
        the AXI hold, two-cycle hold, hold at TLAST, drop and gap
 
-The FFT libraries are built without coverage, because Verilator 5.052
-writes the counts of a ``--lib-create`` model after freeing them, so the
-P = 32 FFT testbench of a coverage run compiles its cores flat to measure
-them. Transition bins use literal state values, because a parameter in a
-transition bin stops Verilator.
+``ctrl_steps_p32`` is the directed case for the sequencer points and five
+rows of the table. For every step it holds the sequencer in that step, then
+raises STOP, each loss-of-lock event that applies, the timeout and the
+alignment step, and checks the return step of the control unit tables,
+39 exits in all. It also gives START with STOP in one write and reads
+``EQ_TAP_DATA`` in CMA. It slides one slip event across the cycle of a
+``CMD.CNT_CLEAR`` and of an ``IRQ_STATUS`` clear, and fails unless the event
+falls on both sides of the clear. It slides a signal loss across the cycle
+of a commit arm, relocking before each arm. Both models check every cycle.
+The test runs in the P = 32 ``tb_ctrl`` that CI already builds, in under a
+processor second. ``cpr_limit_exact_p32`` moved from the long list to the CI
+tier for the 32QAM input on L, which no other CI-tier test gives. It runs in
+the P = 32 ``tb_cpr`` of the tier in 0.4 processor seconds.
 
-The only coverage data so far comes from six unit runs on a loaded machine
-(``fft_large``, ``cdc_large``, ``cdc_ted_large``, ``ctrl_regs``,
-``reset_sync`` and ``ctrl_random_p32``). Over the files that they compile it
-gives 97.4% of 588 lines and 94.5% of 238 branches (control unit 97.0% and
-93.9%, dispersion unit without the FFT core 100%), and 40 of the 92 cover
-points are hit. The other units and the top-level testbenches have no data
-yet. On these runs coverage took 1.64 times the processor time of the builds
-and 1.30 times that of the runs.
+Exclusions
+^^^^^^^^^^
+
+Exclusions are rows of ``dv/coverage/exclusions.tsv`` with the file, the
+line range, the kind (``line``, ``branch``, ``all``, or ``file`` for a file
+that carries no coverage point) and the reason. The report refuses a row
+without a reason.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Reason
+   * - ``rtl/cdc/msl_fft_twiddle.vh``
+     - 4 to 267
+     - ``fft_twiddle`` only sets the localparam ``TWIDDLE`` of
+       ``msl_fft_stage``, so it runs at elaboration and never in simulation.
+   * - ``rtl/frame/msl_frame_pattern.v``
+     - 22 to 34
+     - ``prbs_bits`` only sets the localparams ``BITS_X`` and ``BITS_Y``.
+   * - ``rtl/equalizer/msl_equalizer.v``
+     - 68 to 81
+     - ``tap_limits`` only sets the ``LIMITS_*`` localparams.
+   * - ``rtl/freq/msl_cordic.v``
+     - 45 to 46
+     - ``atan_step`` takes a generate index below ``N_IT``, which is 14 in
+       ``msl_freq`` and 10 in ``msl_cpr_est``, so entry 14 and the default
+       are never selected.
+   * - ``msl_fft_stage.v``, ``msl_cpr_est.v``, ``msl_ctrl.v``,
+       ``msl_freq_sum.v``, ``msl_top.v``
+     - whole file
+     - Instances, generate blocks and continuous assignments only, which
+       carry no line or branch point. The report accepts such a file when a
+       testbench build of a passing run has read it.
+
+Results
+^^^^^^^
+
+The figures below were measured with ``make coverage`` on 8 shared cores at a
+load of 15 to 25, before the build folders took the layout described above.
+The CI tier was run in parts, because the machine was shared: the small and
+large top-level tests with ``make coverage``, and the P = 32 top-level tests,
+the unit tests and ``ctrl_steps_p32`` with ``make coverage TEST="..."`` in
+folders of their own. The report merged the parts, because
+``dv/coverage/report.py --build-dir`` takes several folders. Every test of
+the tier passed except ``top_monitor_p32``, a known failure whose data is
+left out.
+
+.. list-table:: Coverage of the CI tier after the exclusions
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+   * - cdc
+     - 129 of 129
+     - 100.0
+     - 32 of 32
+     - 100.0
+   * - common
+     - 19 of 19
+     - 100.0
+     - 12 of 12
+     - 100.0
+   * - cpr
+     - 212 of 212
+     - 100.0
+     - 70 of 70
+     - 100.0
+   * - ctrl
+     - 490 of 492
+     - 99.6
+     - 211 of 213
+     - 99.1
+   * - demap
+     - 205 of 205
+     - 100.0
+     - 66 of 66
+     - 100.0
+   * - equalizer
+     - 246 of 247
+     - 99.6
+     - 127 of 128
+     - 99.2
+   * - frame
+     - 281 of 283
+     - 99.3
+     - 67 of 69
+     - 97.1
+   * - freq
+     - 651 of 653
+     - 99.7
+     - 412 of 414
+     - 99.5
+   * - ingest
+     - 144 of 149
+     - 96.6
+     - 47 of 51
+     - 92.2
+   * - timing
+     - 133 of 134
+     - 99.3
+     - 37 of 38
+     - 97.4
+   * - Total
+     - 2,510 of 2,523
+     - 99.5
+     - 1,081 of 1,093
+     - 98.9
+
+The 13 missed lines are in ``msl_ing_gs.v`` (4), ``msl_frame.v`` (2),
+``msl_freq.v`` (2), and one each in ``msl_mon_counter.v``, ``msl_seq.v``,
+``msl_eq_tap_bank.v``, ``msl_ing_sum.v`` and ``msl_tim_nco.v``. 123 of the
+124 cover points were hit. The one missed is saturation within 8 cycles
+before a bank swap. ``top_reconfig_p32`` hits the cycles after the swap,
+and no CI-tier test places a burst in the 8 cycles ahead of it, which needs
+a top-level stimulus.
+
+.. list-table:: Processor time of the CI tier
+   :header-rows: 1
+
+   * - Part
+     - With coverage (s)
+     - Last plain CI tier (s)
+   * - Top-level testbench builds (large, small, P = 32)
+     - 1,300, 405 and 719
+     - Not split
+   * - FFT libraries (large, small, P = 32)
+     - 80, 36 and 22
+     - Not split
+   * - Unit testbench builds
+     - 1,312
+     - Not split
+   * - All builds
+     - 3,874
+     - 2,568
+   * - Runs
+     - 1,697
+     - 1,043
+
+Part of the P = 32 ``tb_top`` came from ccache, so its figure is low, and
+the load made every figure higher than on the machine of the plain run. The
+P = 32 ``tb_freq`` and ``tb_cpr`` coverage builds peaked at 7.2 and 6.6 GB,
+against under 1 GB for the other unit testbenches. A complete ``.ci/run``
+with coverage has not been timed, on 8 cores or on 2.
 
 Formal proofs
 -------------

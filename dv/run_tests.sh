@@ -8,7 +8,8 @@ jobs=$(nproc)
 run_timeout=1500
 lists=()
 selected=()
-coverage=0
+# TEST_COVERAGE=1 stands for --coverage, for the mutant copies that make mutants starts
+coverage=${TEST_COVERAGE:-0}
 while [ $# -gt 0 ]; do
   case "$1" in
     --build-dir) build_dir=$2; shift 2 ;;
@@ -86,8 +87,14 @@ fi
 # follows as a second make. In one make with -j, Verilator's two-target hier
 # rules can verilate a block twice at once and leave a partial block library.
 verilate_and_make() {
-  local top=$1 obj=$2 build=$3 dir=$4 lib=$5 mk sources kind
+  local top=$1 obj=$2 build=$3 dir=$4 lib=$5 mk sources kind main=(--main)
   sources=(-f "rtl/msl_$build.f")
+
+  # Take the coverage main, which writes the counts before the hierarchical blocks free them
+  if [ -n "$COVERAGE_ARGS" ]; then
+    sed "s/Vtb_top/V$top/g" dv/coverage/msl_cov_main.cpp >"$obj/V${top}__cov_main.cpp" || return 1
+    main=(--cc "$obj/V${top}__cov_main.cpp")
+  fi
 
   # Link the FFT cores from the libraries in place of rtl/cdc/msl_fft_core.v
   if [ -n "$lib" ]; then
@@ -98,7 +105,7 @@ verilate_and_make() {
     done
   fi
 
-  verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  verilator "${main[@]}" --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique \
       --hierarchical dv/verilator/hier.vlt $COVERAGE_ARGS \
       --top-module "$top" -Mdir "$obj" -o "V$top" \

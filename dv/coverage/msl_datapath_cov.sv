@@ -47,6 +47,7 @@ module msl_cpr_ctrl_cov #(
       bins a224 = {3'd6};
       bins a256 = {3'd7};
     }
+    cx_format_window : cross cp_format, cp_window;
     cp_window_grow_mid : coverpoint window_grow {bins hit = {1'b1};}
     cp_window_shrink_mid : coverpoint window_shrink {bins hit = {1'b1};}
   endgroup

@@ -23,15 +23,30 @@ def passed(run_dir):
     return re.search(r"^TEST PASSED", text, re.M) is not None and "TEST FAILED" not in text
 
 
+class DataError(Exception):
+    pass
+
+
+POINT = re.compile(r"C '(.*)' (\d+)$", re.S)
+
+
 def read_points(path):
     """Yield (fields, count) for every point of a coverage data file."""
     with open(path, errors="replace") as data:
-        for line in data:
-            if not line.startswith("C '"):
+        for number, line in enumerate(data, 1):
+            line = line.rstrip("\n")
+            if number == 1 and line.startswith("# SystemC::Coverage"):
                 continue
-            key, count = line[3:].rstrip("\n").rsplit("' ", 1)
-            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
-            yield fields, int(count)
+            match = POINT.match(line)
+            if not match:
+                raise DataError(f"{path}:{number}: cannot parse the line {line[:80]!r}")
+            items = match.group(1).split("\x01")
+            if not all("\x02" in item for item in items if item):
+                raise DataError(f"{path}:{number}: a field of the point has no value")
+            fields = dict(item.split("\x02", 1) for item in items if item)
+            if "page" not in fields:
+                raise DataError(f"{path}:{number}: the point names no page")
+            yield fields, int(match.group(2))
 
 
 def line_numbers(fields):
@@ -55,9 +70,12 @@ def read_exclusions(path):
             if not text.strip() or text.startswith("#"):
                 continue
             name, span, kind, reason = [part.strip() for part in text.split("\t", 3)]
-            low, _, high = span.partition("-")
             if not reason:
                 sys.exit(f"exclusion without a reason: {text.strip()}")
+            if kind == "file":
+                rows.append((name, 0, 0, kind))
+                continue
+            low, _, high = span.partition("-")
             rows.append((name, int(low), int(high or low), kind))
     return rows
 
@@ -82,16 +100,33 @@ def main():
     out = os.path.join(args.build_dir[0], "coverage")
     os.makedirs(out, exist_ok=True)
 
-    # Merge the data of the passing runs
-    runs = sorted(path for build_dir in args.build_dir
-                  for path in glob.glob(os.path.join(build_dir, "*", "run", "*", "coverage.dat")))
-    used = [path for path in runs if passed(os.path.dirname(path)) and os.path.getsize(path) > 0]
-    for path in runs:
-        if path not in used:
-            print(f"left out (run did not pass or wrote no data): {path}")
+    # Take the data of every passing run, and fail on a passing run without data
+    errors = []
+    run_dirs = sorted(path for build_dir in args.build_dir
+                      for path in glob.glob(os.path.join(build_dir, "*", "run", "*")) if os.path.isdir(path))
+    used = []
+    for run_dir in run_dirs:
+        path = os.path.join(run_dir, "coverage.dat")
+        if not passed(run_dir):
+            print(f"left out, the run did not pass: {run_dir}")
+        elif not os.path.isfile(path) or os.path.getsize(path) == 0:
+            errors.append(f"no coverage data from a passing run: {run_dir}")
+        else:
+            used.append(path)
     if not used:
         print("no coverage data from a passing run")
         return 1
+
+    # Check that every line of every file parses before merging
+    try:
+        for path in used:
+            for _ in read_points(path):
+                pass
+    except DataError as error:
+        print(error)
+        return 1
+
+    # Merge
     merged = os.path.join(out, "merged.dat")
     print(f"merging {len(used)} coverage files")
     subprocess.run(["verilator_coverage", "--write", merged] + used, check=True)
@@ -102,7 +137,12 @@ def main():
     code = defaultdict(int)
     code_lines = {}
     covers = defaultdict(int)
-    for fields, count in read_points(merged):
+    try:
+        points = list(read_points(merged))
+    except DataError as error:
+        print(error)
+        return 1
+    for fields, count in points:
         name = os.path.relpath(os.path.join(args.repo, fields.get("f", "")), args.repo)
         page = fields.get("page", "")
         if page.startswith("v_covergroup/"):
@@ -118,9 +158,11 @@ def main():
     # Apply the exclusions
     rows = read_exclusions(os.path.join(args.repo, "dv", "coverage", "exclusions.tsv"))
     dropped = defaultdict(int)
+    excluded_files = defaultdict(int)
     for key in list(code):
         if excluded(rows, key[0], code_lines[key], key[4]):
             dropped[key[4]] += 1
+            excluded_files[key[0]] += 1
             del code[key]
 
     # Lines count as covered when every point placed on them was hit
@@ -153,20 +195,35 @@ def main():
           f"{totals[2]:>8}/{totals[3]:<7}{percent(totals[2], totals[3]):>9.1f}")
     print(f"excluded points: {dropped['line']} line, {dropped['branch']} branch ({len(rows)} exclusion rows)")
 
-    # List the files with no data and the missed lines
-    listed = set()
-    for flist in glob.glob(os.path.join(args.repo, "rtl", "*", "*.f")):
-        with open(flist) as names:
-            listed.update(n.strip() for n in names if n.strip().endswith(".v"))
-    seen = {key[0] for key in code}
+    # Fail on an RTL file that no test compiled, and list the missed lines
+    listed = {os.path.relpath(path, args.repo) for path in glob.glob(os.path.join(args.repo, "rtl", "**", "*.v"),
+                                                                   recursive=True)}
+    # A file of kind file carries no coverage point, so a build of a passing run must have read it
+    read = set()
+    for used_path in used:
+        build_root = os.path.dirname(os.path.dirname(os.path.dirname(used_path)))
+        for sources in glob.glob(os.path.join(build_root, "tb_*", "V*__verFiles.dat")):
+            with open(sources, errors="replace") as table:
+                read.update(re.findall(r'"(rtl/[^"]+)"\s*$', table.read(), re.M))
+    structural = {row[0] for row in rows if row[3] == "file"}
+    seen = {key[0] for key in code} | {name for name, row in excluded_files.items() if row}
     for name in sorted(listed - seen):
-        print(f"no coverage data: {name}")
+        if name in structural and name in read:
+            continue
+        errors.append(f"no coverage data: {name}")
+    missed_by_file = defaultdict(list)
+    for (name, number), hit in sorted(line_hit.items()):
+        if not hit:
+            missed_by_file[name].append(number)
     with open(os.path.join(out, "missed.txt"), "w") as missed:
-        for (name, number), hit in sorted(line_hit.items()):
-            if not hit:
-                missed.write(f"{name}:{number}\n")
+        for name, numbers in sorted(missed_by_file.items()):
+            missed.write(f"{name}: {' '.join(map(str, numbers))}\n")
+    print("\nmissed lines per file (all in coverage/missed.txt)")
+    for name, numbers in sorted(missed_by_file.items(), key=lambda item: -len(item[1])):
+        print(f"  {name:<40} {len(numbers):>4}")
 
     # Count every declared cover point, also those of units that no test elaborated
+    point_bins = defaultdict(list)
     for source in glob.glob(os.path.join(args.repo, "dv", "coverage", "*.sv")):
         group = point = None
         with open(source) as text:
@@ -178,6 +235,11 @@ def main():
                     point = match.group(1)
                 for name in re.findall(r"\bbins\s+(\w+)", line):
                     covers.setdefault(("covergroup", f"{group}.{point}.{name}"), 0)
+                    point_bins[(group, point)].append(name)
+                if match := re.match(r"\s*(\w+)\s*:\s*cross\s+(\w+)\s*,\s*(\w+)\s*;", line):
+                    for first in point_bins[(group, match.group(2))]:
+                        for second in point_bins[(group, match.group(3))]:
+                            covers.setdefault(("covergroup", f"{group}.{match.group(1)}.{first}_x_{second}"), 0)
                 if match := re.match(r"\s*(\w+)\s*:\s*$", line):
                     point = match.group(1)
                 if "cover property" in line and point:
@@ -189,9 +251,11 @@ def main():
     for (kind, name), count in sorted(covers.items()):
         print(f"  {'hit ' if count else 'MISS'} {kind:<10} {name} ({count})")
 
+    for error in errors:
+        print(error)
     ok = percent(totals[0], totals[1]) >= TARGET and percent(totals[2], totals[3]) >= TARGET and hit_points == len(covers)
     print(f"\ncoverage target of {TARGET:.0f}% lines and branches and every cover point: {'met' if ok else 'NOT MET'}")
-    return 0 if ok else 1
+    return 0 if ok and not errors else 1
 
 
 if __name__ == "__main__":

@@ -1212,6 +1212,201 @@ module tb_ctrl;
       fail("random traffic did not reach arms, stages, timeouts and relocks");
   endtask
 
+  // Every way out of every step: STOP, each loss-of-lock event, the timeout and the alignment step
+  localparam integer EV_STOP = 0;
+  localparam integer EV_SIGNAL = 1;
+  localparam integer EV_RANGE = 2;
+  localparam integer EV_FRAME = 3;
+  localparam integer EV_TIMEOUT = 4;
+  localparam integer EV_ALIGN = 5;
+
+  function automatic logic event_applies(input int step, input int kind);
+    case (kind)
+      EV_RANGE: return step >= ST_TIM;
+      EV_FRAME: return step >= ST_ALIGN;
+      EV_TIMEOUT: return step <= ST_TRACK;
+      EV_ALIGN: return step >= ST_TRACK;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Expected return step of each exit
+  function automatic int return_step(input int step, input int kind);
+    case (kind)
+      EV_STOP: return ST_IDLE;
+      EV_SIGNAL: return ST_CD;
+      EV_RANGE: return ST_TIM;
+      EV_FRAME: return ST_FRAME;
+      EV_ALIGN: return ST_TRACK;
+      default:
+      case (step)
+        ST_CD, ST_TIM: return ST_CD;
+        ST_ALIGN, ST_TRACK: return ST_FRAME;
+        default: return ST_CMA;
+      endcase
+    endcase
+  endfunction
+
+  task automatic test_steps();
+    int guard;
+    int expected;
+    int last_count;
+    int cases = 0;
+    logic [31:0] data;
+    logic err;
+    string names[6] = '{"STOP", "signal loss", "range error", "frame loss", "timeout", "alignment step"};
+
+    // Refuse START given together with STOP
+    $display("[%0d] START and STOP in one write", cyc);
+    apb_xfer(1'b1, addr_of("CMD"), const_of("CMD_START") | const_of("CMD_STOP"), 4'hF, data, err);
+    if (err !== m_expect_err || err !== 1'b1) fail($sformatf("START with STOP: PSLVERR %b", err));
+    wait_cycles(3);
+    if (u_dut.u_seq.seq_state != ST_IDLE) fail("START with STOP left idle");
+
+    for (int step = ST_CD; step <= ST_LOCKED; step++) begin
+      for (int kind = EV_STOP; kind <= EV_ALIGN; kind++) begin
+        if (!event_applies(step, kind)) continue;
+        expected = return_step(step, kind);
+
+        // Hold the step under test, or let it time out after 20 cycles
+        program_steps(2, 2000);
+        if (step <= ST_TRACK)
+          reg_write(addr_of($sformatf("SEQ_STEP%0d", step)), (kind == EV_TIMEOUT) ? {16'd20, 16'd4000} :
+                                                                                    {16'd4000, 16'd3000});
+        frm_locked <= 1'b1;
+        reg_write(addr_of("CMD"), const_of("CMD_START"));
+        guard = 0;
+        while (u_dut.u_seq.seq_state != step && guard < 5000) begin
+          frm_found <= seq_frm_search && step > ST_FRAME;
+          @(negedge clk);
+          guard++;
+        end
+        frm_found <= 1'b0;
+        if (guard >= 5000) begin
+          fail($sformatf("step %0d never reached", step));
+          continue;
+        end
+
+        // Raise the event for one cycle, or wait for the timeout
+        wait_cycles(5);
+        case (kind)
+          EV_STOP: reg_write(addr_of("CMD"), const_of("CMD_STOP"));
+          EV_TIMEOUT: begin
+            guard = 0;
+            last_count = u_dut.u_seq.step_cnt_q;
+            while (u_dut.u_seq.seq_state == step && u_dut.u_seq.step_cnt_q >= last_count && guard < 100) begin
+              last_count = u_dut.u_seq.step_cnt_q;
+              @(negedge clk);
+              guard++;
+            end
+          end
+          default: begin
+            ing_valid <= (kind != EV_SIGNAL);
+            tim_range_err <= (kind == EV_RANGE);
+            frm_lost <= (kind == EV_FRAME);
+            frm_align_step <= (kind == EV_ALIGN);
+            @(negedge clk);
+            ing_valid <= 1'b1;
+            tim_range_err <= 1'b0;
+            frm_lost <= 1'b0;
+            frm_align_step <= 1'b0;
+          end
+        endcase
+
+        // Check the step and, where the event returns to its own step, the restart
+        if (u_dut.u_seq.seq_state != expected)
+          fail($sformatf("%s in step %0d went to %0d, expected %0d", names[kind], step,
+                         u_dut.u_seq.seq_state, expected));
+        else if (expected == step && u_dut.u_seq.step_cnt_q != 0)
+          fail($sformatf("%s in step %0d did not restart it", names[kind], step));
+        cases++;
+
+        reg_write(addr_of("CMD"), const_of("CMD_STOP"));
+        frm_locked <= 1'b0;
+        wait_cycles(4);
+      end
+    end
+    $display("[%0d] %0d step exits checked", cyc, cases);
+
+    // Read the tap snapshot while the equalizer adapts in CMA
+    program_steps(2, 2000);
+    reg_write(addr_of("SEQ_STEP3"), {16'd4000, 16'd3000});
+    reg_write(addr_of("CMD"), const_of("CMD_START"));
+    guard = 0;
+    while (u_dut.u_seq.seq_state != ST_CMA && guard < 5000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 5000) fail("CMA never reached");
+    reg_write(addr_of("EQ_TAP_ADDR"), 32'd5);
+    reg_check(addr_of("EQ_TAP_DATA"), eq_tap_rdata);
+    reg_write(addr_of("CMD"), const_of("CMD_STOP"));
+
+    // Slide one slip event across the cycle of a counter clear and of an interrupt clear
+    meet_sweep(1'b0);
+    meet_sweep(1'b1);
+
+    // Slide a signal loss across the cycle of an arm, relocking before each arm
+    $display("[%0d] signal loss across a commit arm", cyc);
+    program_steps(2, 2000);
+    reg_write(addr_of("CMD"), const_of("CMD_START"));
+    for (int offset = -3; offset <= 3; offset++) begin
+      logic [31:0] target;
+      int slot;
+      acquire(0, 3, 1'b0);
+      target = u_dut.u_seq.seq_sf + 2;
+      fork
+        apb_xfer(1'b1, addr_of("COMMIT_SF"), target, 4'hF, data, err);
+        begin
+          slot = cyc + 2 + offset;
+          while (cyc < slot) @(negedge clk);
+          ing_valid <= 1'b0;
+          @(negedge clk);
+          ing_valid <= 1'b1;
+        end
+      join
+      if (err !== m_expect_err) fail($sformatf("arm with a loss %0d cycles away: PSLVERR %b", offset, err));
+      wait_cycles(4);
+    end
+    reg_write(addr_of("CMD"), const_of("CMD_STOP"));
+  endtask
+
+  // The C model checks every read, and the sweep must see the event on both sides of the clear
+  task automatic meet_sweep(input logic irq_clear);
+    logic [31:0] data;
+    logic err;
+    int seen_before = 0;
+    int seen_after = 0;
+    int slot;
+    if (irq_clear) $display("[%0d] slip event across an IRQ_STATUS clear", cyc);
+    else $display("[%0d] slip event across CMD.CNT_CLEAR", cyc);
+    for (int offset = -3; offset <= 3; offset++) begin
+      reg_write(addr_of("CMD"), const_of("CMD_CNT_CLEAR"));
+      reg_write(addr_of("IRQ_STATUS"), 32'hFFFF_FFFF);
+      wait_cycles(3);
+      fork
+        if (irq_clear) apb_xfer(1'b1, addr_of("IRQ_STATUS"), const_of("IRQ_SLIP"), 4'hF, data, err);
+        else apb_xfer(1'b1, addr_of("CMD"), const_of("CMD_CNT_CLEAR"), 4'hF, data, err);
+        begin
+          slot = cyc + 2 + offset;
+          while (cyc < slot) @(negedge clk);
+          frm_slip_count <= W_SLIP'(1);
+          @(negedge clk);
+          frm_slip_count <= '0;
+        end
+      join
+      wait_cycles(4);
+      if (irq_clear) reg_read(addr_of("IRQ_STATUS"), data);
+      else reg_read(addr_of("MON_SLIP"), data);
+      data = irq_clear ? (data & const_of("IRQ_SLIP")) : data;
+      if (data != 0) seen_after++;
+      else seen_before++;
+    end
+    if (seen_before == 0 || seen_after == 0)
+      fail($sformatf("slip never on both sides of the clear (%0d cleared, %0d kept)", seen_before,
+                     seen_after));
+  endtask
+
   // Counters and EVM sums against sums kept here
   task automatic test_monitor();
     longint sum[4], done[4];
@@ -1475,6 +1670,7 @@ module tb_ctrl;
       "cd_bank": test_cd_bank();
       "cold": test_cold();
       "random": test_random(30000);
+      "steps": test_steps();
       "monitor": begin
         test_monitor();
         test_evm_exact();
