@@ -207,37 +207,40 @@ module msl_demap_cov #(
 endmodule
 
 module msl_top_cov #(
-    parameter int SWAP_REACH = 8
+    parameter int SWAP_REACH = 8,
+    parameter int W_TAG = 8,
+    parameter int W_CFG = 32,
+    parameter int TAG_PRE = 3,
+    parameter int BANK_BIT = 5,
+    parameter int L_TIM = 9
 ) (
     input logic clk,
     input logic rst_n,
     input logic [3:0] ing_sat,
+    input logic [W_TAG-1:0] tim_tag,
+    input logic [W_CFG-1:0] reg_stg_cfg,
     input logic cdc_bank_active
 );
+
+  localparam int DEPTH = L_TIM + SWAP_REACH + 1;
 
   bit seen_reset = 1'b0;
   always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
 
-  // Count the cycles since the last saturated block and since the last swap
-  int unsigned since_sat;
-  int unsigned since_swap;
-  logic bank_q;
-  wire swap = cdc_bank_active != bank_q;
+  // Keep the saturation flags of the blocks that left the ingest lately
+  // The block that first takes the new bank carries TAG_PRE into the dispersion unit, and it
+  // left the ingest L_TIM cycles before, so the history is read around that distance to judge
+  // the burst by blocks and not by cycles.
+  logic [DEPTH:1] sat_history;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_sat <= SWAP_REACH + 1;
-      since_swap <= SWAP_REACH + 1;
-      bank_q <= 1'b0;
-    end else begin
-      bank_q <= cdc_bank_active;
-      since_sat <= (ing_sat != 4'd0) ? 0 : (since_sat > SWAP_REACH ? since_sat : since_sat + 1);
-      since_swap <= swap ? 0 : (since_swap > SWAP_REACH ? since_swap : since_swap + 1);
-    end
+    if (!rst_n) sat_history <= '0;
+    else sat_history <= {sat_history[DEPTH-1:1], ing_sat != 4'd0};
   end
 
   wire on = seen_reset && rst_n;
-  wire sat_before_swap = on && swap && since_sat <= SWAP_REACH;
-  wire sat_after_swap = on && ing_sat != 4'd0 && since_swap <= SWAP_REACH;
+  wire swap = on && tim_tag[TAG_PRE] && (reg_stg_cfg[BANK_BIT] != cdc_bank_active);
+  wire sat_before_swap = swap && (|sat_history[L_TIM+SWAP_REACH:L_TIM]);
+  wire sat_after_swap = swap && (|sat_history[L_TIM-1:L_TIM-SWAP_REACH]);
 
   covergroup cg_sat_swap;
     cp_sat_before_swap : coverpoint sat_before_swap {bins hit = {1'b1};}
@@ -307,9 +310,17 @@ bind msl_demap msl_demap_cov #(
     .dmp_drop     (dmp_drop)
 );
 
-bind msl_top msl_top_cov u_msl_top_cov (
+bind msl_top msl_top_cov #(
+    .W_TAG   (W_TAG),
+    .W_CFG   (W_CFG),
+    .TAG_PRE (TAG_PRE),
+    .BANK_BIT(CFG_CD_BANK_LSB),
+    .L_TIM   (L_TIM)
+) u_msl_top_cov (
     .clk            (clk),
     .rst_n          (core_rst_n),
     .ing_sat        (ing_sat),
+    .tim_tag        (tim_tag),
+    .reg_stg_cfg    (reg_stg_cfg),
     .cdc_bank_active(cdc_bank_active)
 );
