@@ -1129,6 +1129,7 @@ parameters (``MSL_PARAMS=W_IN=28,N_IT=10``), ``CORE_UTILIZATION`` or
 ``PLACE_DENSITY`` changes the floorplan, ``MSL_BOOTH=0`` maps the multipliers as
 plain shifted adds, and ``MSL_HOLD_BUFFERS`` raises the number of hold buffers
 that timing repair may insert, in percent of the cell count (20 by default).
+``HOLD_SLACK_MARGIN`` makes hold repair aim that many ps past zero.
 A wrapper ``syn/pnr/<module>.v`` is read in place of the module where one
 exists. One layout runs at a time with ``PNR_CORES`` threads (2 by default) and
 at most ``PNR_TIME_LIMIT`` seconds (4 hours). To run some of them, name them:
@@ -1242,13 +1243,22 @@ The delays stand for registered neighbours on every side. Every port except
 ``clk`` has both delays, the reset included, so recovery and removal are timed,
 and the SDC has no false path. The flow synthesizes and places at the slow
 corner and repairs setup and hold at both. ``syn/pnr/signoff.tcl`` takes the
-slacks from the routed database with the extracted parasitics, once per
-corner. The die is set by ``CORE_UTILIZATION`` (50% by default). ``msl_cpr_ctrl``
+slacks from the routed database with the parasitics that the flow extracted
+(``6_final.spef``), once per corner. If that file is missing, the step fails
+and ``report.py`` marks the layout with "no SPEF", because slacks on placement
+estimates do not time the routed wires.
+
+The die is set by ``CORE_UTILIZATION`` (50% by default). ``msl_cpr_ctrl``
 has 810 port bits and about 130 cells, so its die is sized for its pins
 (``CORE_UTILIZATION=4``). The APB inputs of ``msl_regs_apb`` and the reset go
 straight to flops, and their hold repair needs more buffers than the flow
-allows by default, so that layout allows up to twice its cell count
-(``MSL_HOLD_BUFFERS=200``).
+allows by default, so that layout allows as many as its cell count
+(``MSL_HOLD_BUFFERS=100``, the tool's ceiling). The small ``msl_seq`` still had
+446 violations after an hour of detailed routing at 50%, so it is laid out at
+30%. In the large
+``msl_seq``, detailed routing took 4 ps from the reset removal margin that hold
+repair had brought to zero after global routing, so its repair aims 20 ps past
+zero (``HOLD_SLACK_MARGIN=20``).
 
 Results
 ~~~~~~~
@@ -1442,40 +1452,153 @@ load of about 20 on 8 cores.
      - 6,605
      - 0
      - 22
+   * - tim_nco_small
+     - ``msl_tim_nco``
+     - small
+     - 2,356
+     - 341.3
+     - 1121.3
+     - 9.4
+     - 1642.7
+     - 7.3
+     - 2,768
+     - 0
+     - 12
+   * - seq_small
+     - ``msl_seq``
+     - small
+     - 2,376
+     - 320.6
+     - 628.1
+     - 7.5
+     - 1450.7
+     - 6.5
+     - 3,144
+     - 0
+     - 15
+   * - seq_large
+     - ``msl_seq``
+     - large
+     - 2,338
+     - 320.8
+     - 859.6
+     - 39.1
+     - 1496.1
+     - 19.9
+     - 3,204
+     - 0
+     - 22
+   * - cdc_ted_term
+     - ``msl_cdc_ted_term``
+     - large
+     - 3,764
+     - 443.2
+     - 591.0
+     - 54.0
+     - 1366.1
+     - 30.4
+     - 3,671
+     - 0
+     - 32
    * - freq_quartic
      - ``msl_freq_quartic``
      - large
-     - 7,121
-     - 812.5
-     - 585.9
-     - 27.1
-     - 1394.1
-     - 14.0
-     - 6,678
+     - 7,447
+     - 851.4
+     - 551.1
+     - 24.6
+     - 1373.9
+     - 12.2
+     - 6,987
+     - 0
+     - 62
+   * - freq_lane
+     - ``msl_freq_lane``
+     - large
+     - 12,007
+     - 1426.4
+     - 531.4
+     - 49.8
+     - 1366.0
+     - 22.7
+     - 11,731
+     - 0
+     - 100
+   * - bfly_3f6b_f763_s0
+     - ``msl_fft_bfly_tied`` (SHIFT 0, TW_RE 16235, TW_IM 63331)
+     - large
+     - 4,889
+     - 661.0
+     - 846.7
+     - 14.3
+     - 1484.3
+     - 10.9
+     - 5,067
      - 0
      - 27
+   * - bfly_3cc5_ebed_s1
+     - ``msl_fft_bfly_tied`` (SHIFT 1, TW_RE 15557, TW_IM 60397)
+     - large
+     - 4,824
+     - 660.8
+     - 946.8
+     - 15.5
+     - 1541.8
+     - 9.2
+     - 5,031
+     - 0
+     - 18
+   * - bfly_367d_de6d_s1
+     - ``msl_fft_bfly_tied`` (SHIFT 1, TW_RE 13949, TW_IM 56941)
+     - large
+     - 4,920
+     - 669.7
+     - 906.5
+     - 5.3
+     - 1515.5
+     - 7.3
+     - 5,126
+     - 0
+     - 12
+   * - bfly_3f6b_f763_s1
+     - ``msl_fft_bfly_tied`` (SHIFT 1, TW_RE 16235, TW_IM 63331)
+     - large
+     - 4,966
+     - 670.3
+     - 827.0
+     - 15.5
+     - 1475.7
+     - 8.9
+     - 5,133
+     - 0
+     - 11
 
-The last six rows were laid out on the tree whose RTL is that of the last
-complete ``make regress``, ``regs_apb`` with the hold buffer limit at 100% of
-its cells, so ``freq_quartic`` predates the registered
-rounding constants of the ring quartic (its layout is of the default
-parameter set, without ring windows). Every routed net of these fifteen
-layouts has its wire and none misses at either corner. The hold margins are
-small, 2.8 to 51.6 ps. The pins of each module
-are placed by the flow, not by its parent, so the wires between modules are
-not covered.
+The rows from ``regs_apb`` to ``cordic_freq`` were laid out on the tree whose
+RTL is that of the last complete ``make regress``, ``regs_apb`` with the hold
+buffer limit at 100% of its cells. The rows from ``tim_nco_small`` on were laid
+out on a later tree, whose RTL includes the registered rounding constants of
+the ring quartic, with the blocks list and scripts described here.
+``freq_quartic`` is of the default parameter set, without ring windows. The
+last two rows ran with two threads (``PNR_CORES=2``), the others with one. Every
+routed net of these 24 layouts has its wire and none misses at either corner.
+The hold margins are small, 2.8 to 54.0 ps. The pins of each module are placed
+by the flow, not by its parent, so the wires between modules are not covered.
 
-These are 15 of the 44 lines of ``syn/pnr/blocks.list``. The other lines have
-no passing layout yet:
+The first attempt at ``seq_large``, at the default hold margin, routed every
+net with no DRC violation but ended with -3.9 ps of hold slack at the slow
+corner, on the reset removal check of a counter flop. It passes with the hold
+margin given above.
 
-- ``seq_small`` was stopped by a one-hour limit in detailed routing, with 446
-  violations left in the second iteration, and ``seq_large`` was not run
-  again.
-- The other 32 lines were not finished, on a machine whose cores went to the
-  regression.
+These are 24 of the 44 lines of ``syn/pnr/blocks.list``. The other 20 lines
+were not run for lack of machine time, so they have no passing layout yet:
+
+``cdc_cmul``, ``freq_pair``, ``monitor``, ``cpr_slicer``, ``fft_bfly_shift0``,
+``fft_bfly_shift1``, ``eq_tree_lane_large``, ``eq_tree_lane_small``,
+``eq_tree_grad``, ``cpr_cov_small``, ``cpr_cov_large``, ``cpr_unwrap_small``,
+``cpr_unwrap_large``, ``cpr_window_small``, ``cpr_window_large``,
+``regs_large``, ``regs_small``, ``ctrl_large``, ``ctrl_small`` and
+``demap_llr_small``.
 
 The units that hold lanes, the equalizer products and tap bank, and the adder
 tree of ``msl_cdc_ted`` are not laid out. The tied butterflies carry the
 twiddles that missed before the product split, not the present worst one.
-Note that ``signoff.tcl`` falls back to placement parasitics without a
-warning when the flow leaves no SPEF file.

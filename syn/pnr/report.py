@@ -41,6 +41,7 @@ def read_layout(work, name, module):
     """Collect the figures of one layout, and the reasons it fails."""
     logs = os.path.join(work, "logs", "asap7", module, name)
     reports = os.path.join(work, "reports", "asap7", module, name)
+    results = os.path.join(work, "results", "asap7", module, name)
     floorplan = read_json(os.path.join(logs, "2_1_floorplan.json"))
     route = read_json(os.path.join(logs, "5_2_route.json"))
     final = read_json(os.path.join(logs, "6_report.json"))
@@ -64,6 +65,8 @@ def read_layout(work, name, module):
         row[f"hold {corner}"] = signoff.get(f"hold {corner}")
 
     problems = [f"no {key}" for key, value in row.items() if value is None]
+    if not os.path.exists(os.path.join(results, "6_final.spef")):
+        problems.insert(0, "no SPEF")
     if not problems:
         problems += [f"{key} slack {row[key]} ps" for key in row
                      if key.split()[0] in ("setup", "hold") and row[key] < 0]

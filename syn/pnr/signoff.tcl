@@ -2,12 +2,18 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
-if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
-  read_spef $::env(RESULTS_DIR)/6_final.spef
-} else {
-  estimate_parasitics -placement
+set report $::env(REPORTS_DIR)/msl_signoff.txt
+file delete $report
+
+# Stop when the flow left no extracted parasitics. Slacks on placement estimates
+# would not time the routed wires, so the layout must fail rather than pass on them.
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  puts "Error: $spef is missing, no signoff figures are written"
+  exit 1
 }
-set handle [open $::env(REPORTS_DIR)/msl_signoff.txt w]
+read_spef $spef
+set handle [open $report w]
 
 # Report the worst setup and hold slack per corner
 foreach corner $::env(CORNERS) {
