@@ -81,7 +81,7 @@ make lint elab formal test mutants
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the large and small builds |
 | `make elab` | Yosys reads each build, rejects latches and runs `check -assert` |
 | `make formal` | SymbiYosys proofs of the sequencer, the commit path through every unit and the LLR stream, the control proofs in all three builds (93 processor seconds) |
-| `make test` | The CI tier, `dv/tests.list`: every unit testbench at least once (the FFT, dispersion, Godard detector and demapper testbenches in the large build), both full-width end-to-end runs, the large-build reset and backpressure tests, one case of every top-level flow in its smallest build, and every test that a mutant names |
+| `make test` | The CI tier, `dv/tests.list`, built with line, branch and cover point coverage and reported against the 90% target: every unit testbench at least once (the FFT, dispersion, Godard detector and demapper testbenches in the large build), both full-width end-to-end runs, the large-build reset and backpressure tests, one case of every top-level flow in its smallest build, and every test that a mutant names |
 | `make regress` | Every test of `dv/tests.list` and `dv/long_tests.list` in one run |
 | `make sim TEST="name ..."` | The named tests, from either list |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy, with the passing runs of `make test` as baselines when both run in one command |
@@ -90,7 +90,7 @@ make lint elab formal test mutants
 | `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds, with the spread over channel draws (`DRAWS`, 8 by default) and the interpolator against an ideal fractional delay |
 | `make synth` | Yosys synthesis of every unique module onto ASAP7 and OpenSTA timing at 480 MHz |
 | `make pnr` | The OpenROAD flow on ASAP7 for the modules of `syn/pnr/blocks.list`, one at a time, with setup and hold at the slow and fast corners (outside CI, needs `FLOW_HOME`) |
-| `make coverage` | Verilator line, branch and cover point coverage of the CI tier (or of the tests in `TEST`), merged and reported for the files of `rtl/`, outside `.ci/run` |
+| `make coverage` | What `make test` does, or the same for the tests named in `TEST` |
 | `make gate` | Flat ASAP7 netlists of the `GATE_UNITS` at P = 32 (`ctrl frame` by default), each taken through reset from X in Icarus, and `top_e2e_p32` in Verilator with the `GATE_TOP` netlists (`ctrl` by default) in place of their RTL |
 
 The testbenches are SystemVerilog run by Verilator, and the expected values
@@ -140,7 +140,7 @@ every figure are in `doc/implementation.rst`.
 | Make target | Result | Met |
 |---|---|---|
 | `make synth` | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
-| `make pnr` | 15 of the 44 lines of `syn/pnr/blocks.list`, all passing at both corners | partly |
+| `make pnr` | 24 of the 44 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
 | `make gate` | control, frame and frequency netlists leave reset from X with every control output known, `top_e2e_p32` passes with the control and frame netlists in place | partly |
 
 ## Known issues
@@ -167,13 +167,11 @@ or `make regress` and fail neither. Each is measured in
 - One small-build draw in eight at +/-2.5 GHz has an NCO jitter of 0.013 sample rms against at most 0.0089 before the frequency change, with no timing setting changed and no cause looked into.
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
 - No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 42% of the budget.
-- `make coverage` has not run over the CI tier, because at its measured cost (about 4,500 processor seconds on an earlier tier) it was kept out of CI, so the 90% target and the cover points are not shown.
 - The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, because the whole run takes about an hour of a loaded machine.
 - A constant-twiddle butterfly's slack moves by up to about 130 ps, because it depends on which 32 butterflies are synthesized with it.
 - The synthesis flow cannot time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, because it models each lane by hand.
-- `make pnr` has no passing layout for 29 of its 44 lines, because `seq_small` stopped in routing and the rest were not run for machine time.
+- `make pnr` has no passing layout for 20 of its 44 lines (`cdc_cmul`, `freq_pair`, `monitor`, `cpr_slicer`, both `fft_bfly_shift*`, the three adder trees, both builds of `cpr_cov`, `cpr_unwrap`, `cpr_window`, `regs` and `ctrl`, and `demap_llr_small`), because they were not run for lack of machine time.
 - The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks.
-- `signoff.tcl` falls back to placement parasitics without a warning when the flow leaves no SPEF file, so a missing extraction can pass unnoticed.
 - The ingest netlist has not been taken through reset, because the Icarus compile of its 914,269 cells needs more than the 9.6 GB that the shared machine had free.
 - The carrier recovery, timing, demapper, equalizer and dispersion units have no flat netlist, because the flat carrier recovery did not finish in an hour and the others are 4 to 17 times the ingest unit in the small build.
 - Gate-level `top_e2e_p32` has run with the control and frame netlists only, because the frequency netlist (598,298 cells) has not been tried in the Verilator build.
