@@ -107,6 +107,18 @@ with the system Python, which has SciPy. Verilator 5.052, slang, Yosys with
 Only Verilator waivers are in `rtl/lint/waivers.vlt`. Every module includes
 the whole localparam set of its build, so unused parameters are waived.
 
+## Release 1.0
+
+Release 1.0 has every feature of the requirements. The section "Requirements
+and their tests" of `doc/verification.rst` names the tests behind each
+requirement and their state. No known issue is a wrong LLR by the
+specification, a lost or repeated AXI beat, or a hang: every LLR after a
+named boundary comes from the new setting, every enabled block leaves once or
+is counted as a drop, and every acquisition run ends in lock or in a counted
+and flagged restart within the bound that `make formal` proves. The misses
+are performance figures, mostly of 32QAM and 64QAM, and sign-off runs not yet
+made, and each is a line of the known issues below.
+
 ## Measured results
 
 Each row gives a target with its limit, the figure as measured and the make
