@@ -114,8 +114,9 @@ and their tests" of `doc/verification.rst` names the tests behind each
 requirement and their state. No known issue is a wrong LLR by the
 specification, a lost or repeated AXI beat, or a hang: every LLR after a
 named boundary comes from the new setting, every enabled block leaves once or
-is counted as a drop, and every acquisition run ends in lock or in a counted
-and flagged restart within the bound that `make formal` proves. The misses
+is counted as a drop, and every acquisition run ends in lock or in one of the
+restarts that the control unit's document names, within the bound that `make
+formal` proves. The misses
 are performance figures, mostly of 32QAM and 64QAM, and sign-off runs not yet
 made, and each is a line of the known issues below.
 
