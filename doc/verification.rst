@@ -79,7 +79,7 @@ Each run is limited to 1,500 processor seconds (``--timeout``) and to four
 times that in wall time, so a loaded machine slows a run without failing it.
 The runner reports the wall time, peak memory and processor time of every
 build and run, and the processor time of all builds and of all runs. The CI
-tier holds 35 tests. The large build's reset and backpressure checks run as
+tier holds 44 tests. The large build's reset and backpressure checks run as
 one test, ``top_reset_bus_backpressure_reset_core_large``, which locks once
 and then runs three phases on the same stream in the order of its ``+test``
 list: a bus reset with a commit pending, TREADY low for one cycle, for a
