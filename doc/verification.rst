@@ -1843,7 +1843,10 @@ Verilator ignores ``binsof``. They hold 124 cover points.
        holds old sub-blocks, a 32QAM input exactly on L (a cover property,
        because the estimator is a hierarchical block), a frequency word
        within 5% of either range edge, a slip in the superframe of a format
-       switch, saturation within 8 cycles before or after a bank swap, and
+       switch, a saturated block within 8 blocks before or after the block
+       that first takes a new bank (read at the ingest output, L_TIM cycles
+       ahead of the dispersion unit, so that the burst is judged by blocks
+       and not by cycles), and
        the AXI hold, two-cycle hold, hold at TLAST, drop and gap
 
 ``ctrl_steps_p32`` is the directed case for the sequencer points and five
