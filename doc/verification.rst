@@ -1902,15 +1902,9 @@ without a reason.
 Results
 ^^^^^^^
 
-The figures below were measured with ``make coverage`` on 8 shared cores at a
-load of 15 to 25, before the build folders took the layout described above.
-The CI tier was run in parts, because the machine was shared: the small and
-large top-level tests with ``make coverage``, and the P = 32 top-level tests,
-the unit tests and ``ctrl_steps_p32`` with ``make coverage TEST="..."`` in
-folders of their own. The report merged the parts, because
-``dv/coverage/report.py --build-dir`` takes several folders. Every test of
-the tier passed except ``top_monitor_p32``, a known failure whose data is
-left out.
+The figures below come from ``make test`` in the clean 8-core ``.ci/run``
+described under Simulation build. Every test of the tier passed except
+``top_monitor_p32``, a known failure whose data is left out.
 
 .. list-table:: Coverage of the CI tier after the exclusions
    :header-rows: 1
@@ -1978,39 +1972,15 @@ left out.
 
 The 13 missed lines are in ``msl_ing_gs.v`` (4), ``msl_frame.v`` (2),
 ``msl_freq.v`` (2), and one each in ``msl_mon_counter.v``, ``msl_seq.v``,
-``msl_eq_tap_bank.v``, ``msl_ing_sum.v`` and ``msl_tim_nco.v``. 123 of the
-124 cover points were hit. The one missed is saturation within 8 cycles
-before a bank swap. ``top_reconfig_p32`` hits the cycles after the swap,
-and no CI-tier test places a burst in the 8 cycles ahead of it, which needs
-a top-level stimulus.
+``msl_eq_tap_bank.v``, ``msl_ing_sum.v`` and ``msl_tim_nco.v``. All 124 cover
+points were hit. ``top_reconfig_p32`` hits both saturation points, with its
+burst on the eight ADC blocks around the first block of the named
+superframe.
 
-.. list-table:: Processor time of the CI tier
-   :header-rows: 1
-
-   * - Part
-     - With coverage (s)
-     - Last plain CI tier (s)
-   * - Top-level testbench builds (large, small, P = 32)
-     - 1,300, 405 and 719
-     - Not split
-   * - FFT libraries (large, small, P = 32)
-     - 80, 36 and 22
-     - Not split
-   * - Unit testbench builds
-     - 1,312
-     - Not split
-   * - All builds
-     - 3,874
-     - 2,568
-   * - Runs
-     - 1,697
-     - 1,043
-
-Part of the P = 32 ``tb_top`` came from ccache, so its figure is low, and
-the load made every figure higher than on the machine of the plain run. The
-P = 32 ``tb_freq`` and ``tb_cpr`` coverage builds peaked at 7.2 and 6.6 GB,
-against under 1 GB for the other unit testbenches. A complete ``.ci/run``
-with coverage has not been timed, on 8 cores or on 2.
+In that run the testbench builds took 4,406 processor seconds and the runs
+1,550, against 2,568 and 1,043 for the tier without coverage in the last
+8-core run before it. The P = 32 ``tb_freq`` and ``tb_cpr`` coverage builds
+peaked at 7.2 and 6.6 GB, against under 2.3 GB for every other testbench.
 
 Formal proofs
 -------------
