@@ -1978,7 +1978,8 @@ burst on the eight ADC blocks around the first block of the named
 superframe.
 
 In that run the testbench builds took 4,406 processor seconds and the runs
-1,550, against 2,568 and 1,043 for the tier without coverage in the last
+1,550 for 44 tests, against 2,568 and 1,043 for the 37 tests of the tier
+without coverage in the last
 8-core run before it. The P = 32 ``tb_freq`` and ``tb_cpr`` coverage builds
 peaked at 7.2 and 6.6 GB, against under 2.3 GB for every other testbench.
 
