@@ -141,6 +141,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | BER after lock | 1e-2 | QPSK 1.85e-3 large and 1.88e-3 small, 16QAM 5.93e-3, 64QAM 9.91e-3 large and 1.17e-2 at P = 32, 32QAM 3.2e-2 and above | `make acquisition`, `make regress` | no, 32QAM and P = 32 64QAM |
 | Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
+| Coverage of the CI tier | 90% of lines and branches, every cover point | 99.5% of 2,523 lines, 98.9% of 1,093 branches, 124 of 124 cover points | `make test` | yes |
 | CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 24 min 21 s and 4,661 processor seconds on 8 cores; 1 h 37 min 22 s and 10,808 s on 2 cores on the tree before the folded butterfly checker | `.ci/run` | yes on 8 cores, 2 cores not measured again |
 
 ## Synthesis, layout and gate level
