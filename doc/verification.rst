@@ -1644,11 +1644,12 @@ the spread of one run.
    * - Reconfiguration at a named superframe, BER of the superframe after the
        boundary over the steady state (limit 1.5)
      - Format 1.017, window 0.956 and bank 1.355 at P = 32. Format 1.023,
-       window 0.927 and bank 1.397 small. Format 1.043, window 0.990 and bank
-       1.509 large (a miss, see Known failures in detail). At +2.5 and
-       -2.5 GHz, with the bank written with the delay-keeping phase, format
-       1.030 and 1.020 and bank 1.412 and 1.504 small, format 0.972 and 1.080
-       and bank 1.479 and 1.449 large. Each ratio is taken over 62,992 bits
+       window 0.927 and bank 1.397 small. Format 1.050, window 0.951 and bank
+       1.461 large. At +2.5 and -2.5 GHz, with the bank written with the
+       delay-keeping phase, format 1.030 and 1.020 and bank 1.412 and 1.504
+       small (a miss, see Known failures in detail), format 0.975 and 1.059
+       and bank 1.447 and 1.492 large. The large figures are of the tree with
+       the equalizer rescale at ``TAG_PRE``. Each ratio is taken over 62,992 bits
        after the boundary against 503,936 in the steady state, QPSK to 16QAM
        at Es/N0 16 dB, with one sample of residual dispersion moved into the
        bank. Cancel, apply-now and a saturation burst across a bank swap run
@@ -3500,10 +3501,12 @@ Dispersion bank change
 ^^^^^^^^^^^^^^^^^^^^^^
 
 A bank change that moves one sample of residual dispersion from the
-equalizer into the bank misses the limit of 1.5 in ``top_reconfig_large``
-(1.509) and ``top_reconfig_minus_small`` (1.504), and
-``top_reconfig_plus_large`` (1.479) and ``top_reconfig_minus_large`` (1.449)
-come close to it (``make regress``). The equalizer keeps correcting the moved
+equalizer into the bank misses the limit of 1.5 in
+``top_reconfig_minus_small`` (1.504), and ``top_reconfig_large`` (1.461),
+``top_reconfig_plus_large`` (1.447) and ``top_reconfig_minus_large`` (1.492)
+come close to it. The large figures come from ``make sim`` runs of the tree
+with the equalizer rescale at ``TAG_PRE``, where ``top_reconfig_large`` passes
+for the first time (1.509 before). The equalizer keeps correcting the moved
 sample until the decision-directed update has unlearned it. That update loop
 is 53 blocks in the large build, which is 83% of the judged 8,192 symbols,
 against 22% at P = 32.
@@ -3524,9 +3527,7 @@ three superframes apart. A larger decision-directed step helps at P = 32
 The one-, two- and four-sample cases stay in the suite and are listed as
 moves beyond that limit (2.410 for two samples in
 ``top_reconfig_residual2_p32`` and 10.773 for four in
-``top_reconfig_residual4_p32``). ``top_reconfig_large`` (1.509) and
-``top_reconfig_minus_small`` (1.504) were rerun on the present tree with the
-same ratios.
+``top_reconfig_residual4_p32``).
 
 The half-sample cases run the same flow with ``+residual=0.5``. Each line
 gives the ratio of the superframe after the boundary and, where printed, of

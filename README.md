@@ -169,7 +169,7 @@ or `make regress` and fail neither. Each is measured in
 - `top_fmt_qam32_large` locks at 1,949,440 symbols with KC 10 and loses the frame about 250 cycles later, in the large-build 32QAM cold start of the item above, because the 32QAM phase estimate leaves a BER near 0.2 while it settles.
 - The monitor's EVM SNR reads 2.5 to 2.8 dB low for 32QAM against 2.0 dB allowed, because of the 32QAM phase-estimate error, and QPSK at 8 dB reads up to 0.53 dB high against 0.5 dB (`top_monitor_p32`, `top_monitor_small`, `top_monitor_large`).
 - `top_slip_switch_small` finds 23 wrong symbols after a commit from QPSK to 32QAM on a noise-free channel, with or without its slips, because the single-stage 32QAM estimate at A = 96 is 10 to 15 degrees off when its window holds one inner-ring symbol or none, which also leaves about 4e-5 of the symbols wrong in steady state.
-- A bank change that moves one, two or four samples of residual dispersion gives 1.509 (`top_reconfig_large`), 1.504 (`top_reconfig_minus_small`), 2.410 and 10.773 (`top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`), because such a move is beyond the specification's half-sample limit, which the equalizer's update loop sets.
+- A bank change that moves one, two or four samples of residual dispersion gives 1.504 (`top_reconfig_minus_small`), 2.410 and 10.773 (`top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`), because such a move is beyond the specification's half-sample limit, which the equalizer's update loop sets.
 - `top_reconfig_half_plus_p32` and `top_reconfig_half_minus_p32` never lock, because 2.5 GHz at P = 32 is 0.163 turn per symbol, beyond the 0.125 that the frequency unit resolves (`top_reconfig_half_edge_*_p32` run at the P = 32 edge of 1.25 GHz).
 - `model_rx_accuracy` puts small-build 32QAM 0.69 dB from its twin, because both chains level off just under 1e-2 and the crossing moves with small changes.
 - Large-build 64QAM is 0.38 dB from its twin in the whole chain with the default channel draw (0.03 dB with another), because both curves are flat near 1e-2 (`make accuracy`).
