@@ -129,6 +129,20 @@ column of a label) by ``demap_p32`` with ``a_lanes_same_setting`` of
 ``msl_demap_setting_chk``. ``demap_p32`` joined the CI tier for m32. No
 two-core run of this tree was made, so the 100-minute figure on 2 cores is
 not measured again. The processor time is 42% of the budget of 11,000.
+
+With coverage in ``make test``, a clean ``.ci/run`` on 8 cores with an empty
+home directory, of the tree whose last commit is "Judge saturation at a bank
+swap by the blocks around the swap block", passed in 39 min 6 s of wall time
+and 7,745 processor seconds (7,120 user and 625 system), with 7.3 GB in the
+largest process. A ``make regress``, two layouts and a P = 32 coverage build
+ran beside it, at a load of 7 to 13. ``make test`` passed 43 of its 44 tests
+with ``top_monitor_p32`` as its one listed failure, with 4,406 processor
+seconds of builds and 1,550 of runs, and met the coverage target (see
+Coverage). ``make mutants`` killed 25 rows and found 6 equivalent in 1,158
+processor seconds, with the copies built with coverage. The processor time
+is 70% of the budget of 11,000. No two-core run of this tree was made, so
+its wall time on 2 cores is not measured. Half the processor time would be
+65 minutes.
 The build table below comes from an earlier 8-core run of the tier on a
 partly loaded machine, with the small ``tb_top`` still at ``-O1``.
 

@@ -142,7 +142,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
 | Coverage of the CI tier | 90% of lines and branches, every cover point | 99.5% of 2,523 lines, 98.9% of 1,093 branches, 124 of 124 cover points | `make test` | yes |
-| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 24 min 21 s and 4,661 processor seconds on 8 cores; 1 h 37 min 22 s and 10,808 s on 2 cores on the tree before the folded butterfly checker | `.ci/run` | yes on 8 cores, 2 cores not measured again |
+| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 39 min 6 s and 7,745 processor seconds on 8 cores beside other runs, with coverage in `make test`; the last two-core figure, 1 h 37 min 22 s and 10,808 s, is of a tree without coverage and before the folded butterfly checker | `.ci/run` | processor time yes, 2 cores not measured again |
 
 ## Synthesis, layout and gate level
 
@@ -180,7 +180,7 @@ or `make regress` and fail neither. Each is measured in
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the two tap rows drift apart by 0.008 to 0.025 rad per 131,072 symbols (limit 0.1 per interval), because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - One small-build draw in eight at +/-2.5 GHz has an NCO jitter of 0.013 sample rms against at most 0.0089 before the frequency change, with no timing setting changed and no cause looked into.
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
-- No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 42% of the budget.
+- No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 70% of the budget, and its 39 min on 8 cores beside a regression is over the half hour aimed at, because coverage adds about 60% to the builds and runs of the tier.
 - The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, because the whole run takes about an hour of a loaded machine.
 - A constant-twiddle butterfly's slack moves by up to about 130 ps, because it depends on which 32 butterflies are synthesized with it.
 - The synthesis flow cannot time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, because it models each lane by hand.
