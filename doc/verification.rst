@@ -298,34 +298,27 @@ Regression
 ----------
 
 ``make regress`` ran to the end on the tree whose last commit is "Record the
-final CI run and its processor time against the budget", whose RTL is that
-of the present tree. It was started with ``JOBS=8`` on an 8-core machine that
-other work loaded to an average of 18 to 31. When its first 222 tests had
-finished, the large-build top-level tests still queued were run by two more
-runners (``make sim TEST="..."``) on clones of the same tree, and the first
-runner's copies of them were stopped, so that every test ran once to its end.
-The large top-level testbench took 1,576 s of wall time and 1,919
-processor seconds to build, the small one 2,919 s and 1,254, and the P = 32
-one 2,561 s and 1,148. The builds of the run took 8,660 processor seconds
-and its tests 31,410. All 239 tests ran: 218 passed and 21 failed, every
-failure in ``dv/known_failures.list``. ``top_reconfig_large`` and
-``top_loops_cd_edge_large`` failed in this run for the first time and were
-added to that list with their reasons in the README known issues, and
-``top_loops_converge_small``, ``top_loops_converge_large`` and
-``top_acquire_qam64_large`` passed and left it.
+cordic_freq layout", with ``JOBS=5`` on an 8-core machine that other work
+loaded to 7 to 25. It took 2 h 55 min of wall time and 18,319 processor
+seconds (17,714 user and 605 system), 3,302 of them in testbench builds that
+partly came from ccache and 14,990 in runs. All 271 tests ran: 252 passed
+and 19 failed, every failure in ``dv/known_failures.list``. Two listed
+tests passed, ``top_reconfig_large`` (bank ratio 1.486) and
+``top_reconfig_minus_small`` (1.489).
 
-The present tree changes the RTL of that run in three places: the drift
-integrator and QPSK clip of the frequency loop, the registered rounding
-constants of the ring quartic and the tap register select of the equalizer
-tap bank. ``make regress`` has not run on it. The tests that were rerun on
-it, or on the tree of the change alone, are named with their figures in the
-sections below: the frequency unit tests of all three builds, the equalizer
-tests at P = 32 and the small build with ``eq_gain_large``,
-``top_e2e_p32``, ``top_fmt_qpsk_p32``, ``top_loops_converge_p32`` and
-``_small`` and ``_large``, ``top_loops_hold_qpsk_*``, ``top_loops_cd_edge_small`` and
-``_large``, ``acquire_large`` and the CI tier of ``.ci/run``. The formats,
-reconfiguration and taps runs of this tree were made before the drift
-integrator joined it.
+The present tree differs from that run in three places. The equalizer
+rescales its taps after the ``TAG_PRE`` block instead of after the commit
+block, the control models apply a ``SEQ_STEPn`` write from the next cycle,
+and the top-level testbench counts the latency after the ingest, NCO and bank
+delays. The tests added since then are not in the table. On the present
+tree, the CI tier ran in ``.ci/run``, the equalizer unit tests of all three
+builds, every ``top_switch_*`` and ``top_reconfig_*`` case of the three builds,
+every ``ctrl_*`` test, ``top_slip_switch_*``, the P = 32 latency sweep and the
+``msl_chain`` proof were run with ``make sim``, and all passed except the
+listed ``top_slip_switch_small``, ``top_reconfig_minus_small`` (1.505),
+``top_reconfig_residual2_p32``, ``top_reconfig_residual4_p32``,
+``top_reconfig_half_plus_p32`` and ``top_reconfig_half_minus_p32``. On the
+present tree ``top_reconfig_large`` gives 1.461, so it left the list.
 
 .. list-table:: Tests of the last complete ``make regress``
    :header-rows: 1
@@ -338,53 +331,53 @@ integrator joined it.
    * - ``fft_large``
      - large
      - PASS
-     - 8
-     - 3
+     - 2
+     - 1
    * - ``fft_p32``
      - P = 32
      - PASS
-     - 1
-     - 1
+     - 0
+     - 0
    * - ``ctrl_regs``
      - large
      - PASS
-     - 1
+     - 2
      - 1
    * - ``ctrl_random_p32``
      - P = 32
      - PASS
-     - 4
      - 2
+     - 1
    * - ``ingest_p32``
      - P = 32
      - PASS
-     - 1
+     - 0
      - 0
    * - ``freq_random_p32``
      - P = 32
      - PASS
-     - 10
-     - 4
+     - 3
+     - 2
    * - ``eq_snap_p32``
      - P = 32
      - PASS
-     - 22
-     - 7
+     - 4
+     - 3
    * - ``eq_random_p32``
      - P = 32
      - PASS
-     - 70
-     - 29
+     - 15
+     - 13
    * - ``timing_p32``
      - P = 32
      - PASS
-     - 3
-     - 1
+     - 0
+     - 0
    * - ``model_self_test``
      - P = 32
      - PASS
-     - 66
-     - 33
+     - 19
+     - 14
    * - ``model_symbol_self_test``
      - P = 32
      - PASS
@@ -393,28 +386,28 @@ integrator joined it.
    * - ``top_e2e_small``
      - small
      - PASS
-     - 223
-     - 110
+     - 36
+     - 24
    * - ``top_e2e_large``
      - large
      - PASS
-     - 402
-     - 385
+     - 247
+     - 130
    * - ``frame_p32``
-     - P = 32
-     - PASS
-     - 7
-     - 3
-   * - ``frame_small``
-     - small
-     - PASS
-     - 10
-     - 5
-   * - ``cpr_random_p32``
      - P = 32
      - PASS
      - 5
      - 2
+   * - ``frame_small``
+     - small
+     - PASS
+     - 3
+     - 2
+   * - ``cpr_random_p32``
+     - P = 32
+     - PASS
+     - 2
+     - 1
    * - ``reset_sync``
      - large
      - PASS
@@ -423,108 +416,118 @@ integrator joined it.
    * - ``cdc_large``
      - large
      - PASS
-     - 175
-     - 50
+     - 39
+     - 14
    * - ``cdc_p32``
      - P = 32
      - PASS
-     - 8
-     - 4
+     - 1
+     - 1
    * - ``cdc_ted_large``
      - large
      - PASS
-     - 359
-     - 67
+     - 92
+     - 26
    * - ``top_regs_p32``
      - P = 32
      - PASS
-     - 83
-     - 58
+     - 80
+     - 26
    * - ``top_monitor_p32``
      - P = 32
-     - FAIL, listed
-     - 199
-     - 124
+     - FAIL
+     - 130
+     - 44
    * - ``demap_large``
      - large
      - PASS
-     - 174
-     - 169
+     - 152
+     - 65
    * - ``ram_macro``
-     - P = 32 with macros
+     - p32_macros
      - PASS
-     - 1
+     - 0
      - 0
    * - ``acquire_large``
      - P = 32
      - PASS
-     - 135
-     - 53
-   * - ``top_reset_core_large``
+     - 43
+     - 21
+   * - ``top_reset_bus_backpressure_reset_core_large``
      - large
      - PASS
-     - 998
-     - 772
-   * - ``top_reset_bus_large``
-     - large
-     - PASS
-     - 410
-     - 393
-   * - ``top_backpressure_large``
-     - large
-     - PASS
-     - 406
-     - 391
+     - 478
+     - 264
    * - ``top_fmt_qpsk_p32``
      - P = 32
      - PASS
-     - 67
-     - 43
+     - 56
+     - 19
    * - ``top_acquire_small``
      - small
      - PASS
-     - 275
-     - 137
+     - 52
+     - 33
    * - ``top_slips_p32``
      - P = 32
      - PASS
-     - 40
-     - 30
+     - 39
+     - 13
    * - ``top_slip_switch_p32``
      - P = 32
      - PASS
-     - 45
-     - 32
+     - 49
+     - 15
    * - ``top_loops_exchanged_p32``
      - P = 32
      - PASS
-     - 51
-     - 32
+     - 234
+     - 56
    * - ``top_reconfig_p32``
      - P = 32
      - PASS
-     - 194
-     - 135
+     - 318
+     - 87
+   * - ``top_reconfig_half_p32``
+     - P = 32
+     - PASS
+     - 125
+     - 43
    * - ``freq_steps_p32``
      - P = 32
      - PASS
-     - 5
+     - 1
+     - 1
+   * - ``freq_drift_p32``
+     - P = 32
+     - PASS
+     - 7
+     - 4
+   * - ``freq_dropout_p32``
+     - P = 32
+     - PASS
+     - 3
      - 2
    * - ``eq_pin_p32``
      - P = 32
      - PASS
-     - 37
-     - 15
+     - 8
+     - 7
    * - ``eq_gain_p32``
      - P = 32
      - PASS
-     - 15
-     - 7
+     - 3
+     - 3
+   * - ``demap_p32``
+     - P = 32
+     - PASS
+     - 63
+     - 35
    * - ``fft_small``
      - small
      - PASS
-     - 2
      - 1
+     - 0
    * - ``ctrl_commit``
      - large
      - PASS
@@ -544,12 +547,12 @@ integrator joined it.
      - large
      - PASS
      - 2
-     - 2
+     - 1
    * - ``ctrl_regs_small``
      - small
      - PASS
-     - 2
-     - 1
+     - 0
+     - 0
    * - ``ctrl_commit_small``
      - small
      - PASS
@@ -573,52 +576,52 @@ integrator joined it.
    * - ``ingest_small``
      - small
      - PASS
-     - 2
-     - 1
+     - 0
+     - 0
    * - ``ingest_large``
      - large
      - PASS
-     - 3
-     - 2
+     - 1
+     - 1
    * - ``freq_coarse_p32``
      - P = 32
      - PASS
-     - 1
+     - 0
      - 0
    * - ``freq_coarse_edge_p32``
      - P = 32
      - PASS
-     - 1
+     - 0
      - 0
    * - ``freq_coarse_qam16_p32``
      - P = 32
      - PASS
-     - 2
      - 1
+     - 0
    * - ``freq_coarse_qam32_p32``
      - P = 32
      - PASS
-     - 3
      - 1
+     - 0
    * - ``freq_coarse_qam64_p32``
      - P = 32
      - PASS
-     - 3
      - 1
+     - 0
    * - ``freq_coarse_qam32_low_p32``
      - P = 32
      - PASS
-     - 3
      - 1
+     - 0
    * - ``freq_coarse_qam64_high_p32``
      - P = 32
      - PASS
-     - 2
      - 1
+     - 0
    * - ``freq_track_p32``
      - P = 32
      - PASS
-     - 3
+     - 1
      - 1
    * - ``freq_coarse_large``
      - large
@@ -628,153 +631,153 @@ integrator joined it.
    * - ``freq_track_large``
      - large
      - PASS
-     - 6
-     - 5
+     - 3
+     - 2
    * - ``freq_random_large``
      - large
      - PASS
-     - 17
-     - 16
+     - 10
+     - 7
    * - ``freq_coarse_small``
      - small
      - PASS
-     - 1
+     - 0
      - 0
    * - ``freq_track_small``
      - small
      - PASS
-     - 6
      - 2
+     - 1
    * - ``freq_random_small``
      - small
      - PASS
-     - 16
-     - 8
+     - 4
+     - 3
    * - ``eq_spike_p32``
      - P = 32
      - PASS
-     - 15
-     - 7
+     - 4
+     - 3
    * - ``eq_cma_p32``
      - P = 32
      - PASS
-     - 71
-     - 30
+     - 13
+     - 11
    * - ``eq_dd_p32``
      - P = 32
      - PASS
-     - 16
-     - 7
+     - 3
+     - 3
    * - ``eq_rings_p32``
      - P = 32
      - PASS
-     - 29
-     - 10
+     - 5
+     - 4
    * - ``eq_spike_small``
      - small
      - PASS
-     - 17
-     - 9
+     - 6
+     - 3
    * - ``eq_snap_small``
      - small
      - PASS
-     - 18
-     - 10
+     - 6
+     - 4
    * - ``eq_cma_small``
      - small
      - PASS
-     - 63
-     - 35
+     - 19
+     - 14
    * - ``eq_dd_small``
      - small
      - PASS
-     - 16
-     - 9
+     - 6
+     - 4
    * - ``eq_random_small``
      - small
      - PASS
-     - 63
-     - 36
+     - 17
+     - 14
    * - ``eq_rings_small``
      - small
      - PASS
-     - 25
-     - 13
+     - 6
+     - 5
    * - ``eq_spike_large``
      - large
      - PASS
-     - 24
-     - 23
+     - 26
+     - 11
    * - ``eq_snap_large``
      - large
      - PASS
-     - 22
-     - 21
+     - 29
+     - 11
    * - ``eq_cma_large``
      - large
      - PASS
-     - 95
-     - 91
+     - 122
+     - 46
    * - ``eq_dd_large``
      - large
      - PASS
-     - 23
-     - 22
+     - 28
+     - 11
    * - ``eq_random_large``
      - large
      - PASS
-     - 99
-     - 94
+     - 127
+     - 47
    * - ``eq_rings_large``
      - large
      - PASS
-     - 36
-     - 33
+     - 42
+     - 16
    * - ``timing_small``
      - small
      - PASS
-     - 5
-     - 3
+     - 1
+     - 1
    * - ``timing_large``
      - large
      - PASS
-     - 6
-     - 6
+     - 2
+     - 2
    * - ``model_cpr_accuracy``
      - P = 32
      - PASS
-     - 133
-     - 68
+     - 36
+     - 23
    * - ``top_e2e_p32``
      - P = 32
      - PASS
-     - 50
-     - 34
+     - 37
+     - 12
    * - ``top_reset_core_p32``
      - P = 32
      - PASS
-     - 102
-     - 73
+     - 71
+     - 24
    * - ``top_reset_bus_p32``
      - P = 32
      - PASS
-     - 58
-     - 42
+     - 45
+     - 15
    * - ``top_backpressure_p32``
      - P = 32
      - PASS
-     - 59
-     - 42
+     - 35
+     - 12
    * - ``frame_large``
      - large
      - PASS
-     - 6
-     - 5
+     - 3
+     - 3
    * - ``cpr_sweep_p32``
      - P = 32
      - PASS
-     - 3
      - 2
+     - 1
    * - ``cpr_limit_p32``
      - P = 32
      - PASS
@@ -788,8 +791,8 @@ integrator joined it.
    * - ``cpr_sweep_large``
      - large
      - PASS
-     - 3
-     - 2
+     - 1
+     - 1
    * - ``cpr_limit_large``
      - large
      - PASS
@@ -803,13 +806,13 @@ integrator joined it.
    * - ``cpr_random_large``
      - large
      - PASS
-     - 14
-     - 10
+     - 6
+     - 3
    * - ``cpr_sweep_small``
      - small
      - PASS
-     - 2
      - 1
+     - 0
    * - ``cpr_limit_small``
      - small
      - PASS
@@ -823,48 +826,43 @@ integrator joined it.
    * - ``cpr_random_small``
      - small
      - PASS
-     - 7
-     - 4
-   * - ``demap_p32``
-     - P = 32
-     - PASS
-     - 149
-     - 80
+     - 2
+     - 2
    * - ``demap_small``
      - small
      - PASS
-     - 108
-     - 56
+     - 25
+     - 25
    * - ``demap_long_large``
      - large
      - PASS
-     - 279
-     - 272
+     - 229
+     - 104
    * - ``ingest_p32_seed2``
      - P = 32
      - PASS
-     - 1
+     - 0
      - 0
    * - ``timing_p32_seed2``
      - P = 32
      - PASS
-     - 2
      - 1
+     - 0
    * - ``cdc_small``
      - small
      - PASS
-     - 30
-     - 15
+     - 3
+     - 3
    * - ``cdc_p32_b``
      - P = 32
      - PASS
-     - 7
-     - 4
+     - 1
+     - 1
    * - ``cdc_ted_small``
      - small
      - PASS
-     - 49
-     - 26
+     - 8
+     - 6
    * - ``frame_slips_p32``
      - P = 32
      - PASS
@@ -873,48 +871,48 @@ integrator joined it.
    * - ``frame_slips_small``
      - small
      - PASS
-     - 2
      - 1
+     - 0
    * - ``frame_slips_large``
      - large
      - PASS
-     - 2
-     - 2
+     - 1
+     - 1
    * - ``cpr_pairs_p32``
      - P = 32
      - PASS
-     - 5
      - 2
+     - 1
    * - ``cpr_pairs_small``
      - small
      - PASS
-     - 4
      - 2
+     - 1
    * - ``cpr_pairs_large``
      - large
      - PASS
-     - 5
-     - 2
+     - 1
+     - 1
    * - ``frame_switch_p32``
      - P = 32
      - PASS
-     - 3
+     - 2
      - 1
    * - ``frame_switch_small``
      - small
      - PASS
-     - 4
-     - 2
+     - 1
+     - 1
    * - ``frame_switch_large``
      - large
      - PASS
-     - 2
+     - 1
      - 1
    * - ``acquire_small``
      - P = 32
      - PASS
-     - 61
-     - 26
+     - 22
+     - 10
    * - ``ctrl_cold_p32``
      - P = 32
      - PASS
@@ -928,113 +926,113 @@ integrator joined it.
    * - ``acquire_range_large``
      - P = 32
      - PASS
-     - 197
-     - 78
+     - 60
+     - 31
    * - ``acquire_range_small``
      - P = 32
      - PASS
-     - 95
-     - 38
+     - 30
+     - 16
    * - ``acquire_exchanged_large``
      - P = 32
      - PASS
-     - 113
-     - 48
+     - 36
+     - 18
    * - ``acquire_exchanged_small``
      - P = 32
      - PASS
-     - 61
-     - 22
+     - 18
+     - 9
    * - ``top_fmt_qam16_p32``
      - P = 32
      - PASS
-     - 97
-     - 64
+     - 63
+     - 21
    * - ``top_fmt_qam32_p32``
      - P = 32
-     - FAIL, listed
-     - 603
-     - 319
+     - FAIL
+     - 87
+     - 26
    * - ``top_fmt_qam64_p32``
      - P = 32
-     - FAIL, listed
-     - 123
-     - 73
+     - FAIL
+     - 85
+     - 26
    * - ``cpr_reset_p32``
      - P = 32
      - PASS
-     - 5
-     - 2
+     - 1
+     - 1
    * - ``cpr_reset_small``
      - small
      - PASS
-     - 5
-     - 2
+     - 3
+     - 1
    * - ``cpr_reset_large``
      - large
      - PASS
-     - 8
-     - 5
+     - 3
+     - 2
    * - ``top_acquire_large``
      - large
      - PASS
-     - 499
-     - 337
+     - 222
+     - 117
    * - ``top_fmt_qpsk_small``
      - small
      - PASS
-     - 319
-     - 157
+     - 65
+     - 40
    * - ``top_fmt_qam16_small``
      - small
      - PASS
-     - 330
-     - 163
+     - 59
+     - 37
    * - ``top_fmt_qam32_small``
      - small
-     - FAIL, listed
-     - 645
-     - 303
+     - FAIL
+     - 114
+     - 81
    * - ``top_fmt_qpsk_large``
      - large
      - PASS
-     - 808
-     - 487
+     - 473
+     - 177
    * - ``top_fmt_qam16_large``
      - large
-     - FAIL, listed
-     - 601
-     - 393
+     - PASS
+     - 484
+     - 181
    * - ``top_fmt_qam32_large``
      - large
-     - FAIL, listed
-     - 1,126
-     - 543
+     - FAIL
+     - 326
+     - 182
    * - ``top_fmt_qam64_large``
      - large
-     - FAIL, listed
-     - 1,168
-     - 576
+     - FAIL
+     - 314
+     - 179
    * - ``top_regs_small``
      - small
      - PASS
-     - 376
-     - 180
+     - 58
+     - 42
    * - ``top_monitor_small``
      - small
-     - FAIL, listed
-     - 500
-     - 241
+     - FAIL
+     - 115
+     - 67
    * - ``top_regs_large``
      - large
      - PASS
-     - 1,288
-     - 621
+     - 494
+     - 211
    * - ``top_monitor_large``
      - large
-     - FAIL, listed
-     - 1,835
-     - 875
+     - FAIL
+     - 781
+     - 289
    * - ``cpr_limit_exact_p32``
      - P = 32
      - PASS
@@ -1043,23 +1041,23 @@ integrator joined it.
    * - ``top_slips_small``
      - small
      - PASS
-     - 242
-     - 112
+     - 55
+     - 32
    * - ``top_slip_switch_small``
      - small
-     - FAIL, listed
-     - 243
-     - 116
+     - FAIL
+     - 64
+     - 35
    * - ``top_slips_large``
      - large
      - PASS
-     - 909
-     - 426
+     - 475
+     - 141
    * - ``top_slip_switch_large``
      - large
-     - FAIL, listed
-     - 923
-     - 429
+     - FAIL
+     - 412
+     - 153
    * - ``cpr_limit_exact_small``
      - small
      - PASS
@@ -1073,463 +1071,619 @@ integrator joined it.
    * - ``top_loops_converge_p32``
      - P = 32
      - PASS
-     - 124
-     - 73
+     - 360
+     - 111
    * - ``top_loops_signal_p32``
      - P = 32
      - PASS
-     - 138
-     - 81
+     - 118
+     - 32
    * - ``top_loops_frame_p32``
      - P = 32
      - PASS
-     - 107
-     - 58
+     - 48
+     - 18
    * - ``top_loops_range_p32``
      - P = 32
      - PASS
-     - 183
-     - 92
+     - 78
+     - 26
    * - ``top_loops_slip_p32``
      - P = 32
      - PASS
-     - 128
-     - 63
+     - 59
+     - 19
    * - ``top_loops_ingest_p32``
      - P = 32
      - PASS
-     - 102
-     - 50
+     - 44
+     - 14
    * - ``top_loops_converge_small``
      - small
      - PASS
-     - 318
-     - 156
+     - 357
+     - 202
    * - ``top_loops_exchanged_small``
      - small
      - PASS
-     - 203
-     - 92
+     - 57
+     - 30
    * - ``top_loops_converge_large``
      - large
      - PASS
-     - 1,012
-     - 491
+     - 1962
+     - 723
+   * - ``top_loops_hold_qpsk_p32``
+     - P = 32
+     - PASS
+     - 130
+     - 47
+   * - ``top_loops_hold_qpsk_small``
+     - small
+     - PASS
+     - 157
+     - 83
    * - ``top_reconfig_small``
      - small
      - PASS
-     - 453
-     - 227
+     - 128
+     - 70
    * - ``top_reconfig_plus_small``
      - small
      - PASS
-     - 377
-     - 186
+     - 122
+     - 56
    * - ``top_reconfig_minus_small``
      - small
-     - FAIL, listed
-     - 407
-     - 200
+     - PASS
+     - 144
+     - 60
    * - ``top_reconfig_large``
      - large
-     - FAIL, listed
-     - 904
-     - 641
+     - PASS
+     - 885
+     - 283
    * - ``top_reconfig_plus_large``
      - large
      - PASS
-     - 802
-     - 592
+     - 594
+     - 225
    * - ``top_reconfig_minus_large``
      - large
      - PASS
-     - 774
-     - 585
-   * - ``top_acquire_minus_large``
-     - large
-     - PASS
-     - 441
-     - 357
-   * - ``top_acquire_zero_large``
-     - large
-     - PASS
-     - 367
-     - 352
-   * - ``top_acquire_clock_minus_large``
-     - large
-     - PASS
-     - 336
-     - 317
-   * - ``top_acquire_clock_plus_large``
-     - large
-     - PASS
-     - 339
-     - 315
-   * - ``top_acquire_minus_small``
-     - small
-     - PASS
-     - 240
-     - 118
-   * - ``top_acquire_zero_small``
-     - small
-     - PASS
-     - 291
-     - 137
-   * - ``top_acquire_clock_minus_small``
-     - small
-     - PASS
-     - 405
-     - 187
-   * - ``top_acquire_clock_plus_small``
-     - small
-     - PASS
-     - 256
-     - 121
-   * - ``top_acquire_plus_large``
-     - large
-     - PASS
-     - 392
-     - 347
-   * - ``top_acquire_plus_small``
-     - small
-     - PASS
-     - 302
-     - 139
-   * - ``top_loops_cd_edge_p32``
+     - 690
+     - 235
+   * - ``top_reconfig_half_plus_p32``
+     - P = 32
+     - FAIL
+     - 221
+     - 94
+   * - ``top_reconfig_half_minus_p32``
+     - P = 32
+     - FAIL
+     - 194
+     - 92
+   * - ``top_reconfig_half_edge_plus_p32``
      - P = 32
      - PASS
-     - 117
-     - 58
-   * - ``top_loops_signal_small``
+     - 67
+     - 34
+   * - ``top_reconfig_half_edge_minus_p32``
+     - P = 32
+     - PASS
+     - 77
+     - 36
+   * - ``top_reconfig_half_small``
      - small
      - PASS
-     - 368
-     - 180
-   * - ``top_loops_frame_small``
+     - 211
+     - 78
+   * - ``top_reconfig_half_plus_small``
      - small
      - PASS
-     - 257
-     - 122
-   * - ``top_loops_range_small``
+     - 165
+     - 62
+   * - ``top_reconfig_half_minus_small``
      - small
      - PASS
-     - 391
      - 186
-   * - ``top_loops_slip_small``
-     - small
-     - PASS
-     - 248
-     - 124
-   * - ``top_loops_ingest_small``
-     - small
-     - PASS
-     - 241
-     - 115
-   * - ``top_loops_cd_edge_small``
-     - small
-     - PASS
-     - 276
-     - 122
-   * - ``top_loops_exchanged_large``
+     - 64
+   * - ``top_reconfig_half_large``
      - large
      - PASS
-     - 524
-     - 307
-   * - ``top_loops_signal_large``
+     - 985
+     - 261
+   * - ``top_reconfig_half_plus_large``
+     - large
+     - PASS
+     - 818
+     - 227
+   * - ``top_reconfig_half_minus_large``
      - large
      - PASS
      - 783
-     - 471
+     - 254
+   * - ``top_acquire_minus_large``
+     - large
+     - PASS
+     - 456
+     - 149
+   * - ``top_acquire_zero_large``
+     - large
+     - PASS
+     - 376
+     - 145
+   * - ``top_acquire_clock_minus_large``
+     - large
+     - PASS
+     - 356
+     - 134
+   * - ``top_acquire_clock_plus_large``
+     - large
+     - PASS
+     - 270
+     - 127
+   * - ``top_acquire_minus_small``
+     - small
+     - PASS
+     - 114
+     - 40
+   * - ``top_acquire_zero_small``
+     - small
+     - PASS
+     - 113
+     - 43
+   * - ``top_acquire_clock_minus_small``
+     - small
+     - PASS
+     - 105
+     - 51
+   * - ``top_acquire_clock_plus_small``
+     - small
+     - PASS
+     - 68
+     - 33
+   * - ``top_acquire_plus_large``
+     - large
+     - PASS
+     - 284
+     - 133
+   * - ``top_acquire_plus_small``
+     - small
+     - PASS
+     - 69
+     - 38
+   * - ``top_loops_cd_edge_p32``
+     - P = 32
+     - PASS
+     - 40
+     - 18
+   * - ``top_loops_signal_small``
+     - small
+     - PASS
+     - 75
+     - 46
+   * - ``top_loops_frame_small``
+     - small
+     - PASS
+     - 37
+     - 29
+   * - ``top_loops_range_small``
+     - small
+     - PASS
+     - 76
+     - 51
+   * - ``top_loops_slip_small``
+     - small
+     - PASS
+     - 50
+     - 34
+   * - ``top_loops_ingest_small``
+     - small
+     - PASS
+     - 64
+     - 33
+   * - ``top_loops_cd_edge_small``
+     - small
+     - PASS
+     - 64
+     - 33
+   * - ``top_loops_exchanged_large``
+     - large
+     - PASS
+     - 183
+     - 115
+   * - ``top_loops_signal_large``
+     - large
+     - PASS
+     - 218
+     - 169
    * - ``top_loops_frame_large``
      - large
      - PASS
-     - 566
-     - 320
+     - 121
+     - 112
    * - ``top_loops_range_large``
      - large
      - PASS
-     - 830
-     - 493
+     - 247
+     - 183
    * - ``top_loops_slip_large``
      - large
      - PASS
-     - 549
-     - 330
+     - 162
+     - 124
    * - ``top_loops_ingest_large``
      - large
      - PASS
-     - 670
-     - 342
+     - 137
+     - 116
    * - ``top_loops_cd_edge_large``
      - large
-     - FAIL, listed
-     - 1,046
-     - 348
+     - PASS
+     - 142
+     - 118
    * - ``top_reconfig_residual2_p32``
      - P = 32
-     - FAIL, listed
-     - 186
-     - 90
+     - FAIL
+     - 60
+     - 27
    * - ``top_reconfig_residual4_p32``
      - P = 32
-     - FAIL, listed
-     - 311
-     - 152
+     - FAIL
+     - 104
+     - 47
    * - ``top_switch_qpsk_qam16_p32``
      - P = 32
      - PASS
-     - 153
-     - 71
+     - 47
+     - 22
    * - ``top_switch_qpsk_qam32_p32``
      - P = 32
      - PASS
-     - 146
-     - 69
+     - 55
+     - 24
    * - ``top_switch_qpsk_qam64_p32``
      - P = 32
      - PASS
-     - 148
-     - 70
+     - 53
+     - 25
    * - ``top_switch_qam16_qpsk_p32``
      - P = 32
      - PASS
-     - 166
-     - 81
+     - 62
+     - 28
    * - ``top_switch_qam16_qam32_p32``
      - P = 32
      - PASS
-     - 178
-     - 83
+     - 66
+     - 29
    * - ``top_switch_qam16_qam64_p32``
      - P = 32
      - PASS
-     - 180
-     - 84
+     - 91
+     - 36
    * - ``top_switch_qam32_qpsk_p32``
      - P = 32
      - PASS
-     - 188
-     - 88
+     - 121
+     - 38
    * - ``top_switch_qam32_qam16_p32``
      - P = 32
      - PASS
-     - 186
-     - 89
+     - 160
+     - 35
    * - ``top_switch_qam32_qam64_p32``
      - P = 32
      - PASS
-     - 172
-     - 82
+     - 150
+     - 35
    * - ``top_switch_qam64_qpsk_p32``
      - P = 32
      - PASS
-     - 172
-     - 79
+     - 127
+     - 33
    * - ``top_switch_qam64_qam16_p32``
      - P = 32
      - PASS
-     - 157
-     - 77
+     - 127
+     - 32
    * - ``top_switch_qam64_qam32_p32``
      - P = 32
      - PASS
-     - 165
-     - 78
+     - 131
+     - 31
    * - ``top_switch_slip_p32``
      - P = 32
      - PASS
-     - 133
-     - 64
+     - 108
+     - 26
    * - ``top_switch_qpsk_qam16_small``
      - small
      - PASS
-     - 279
-     - 126
+     - 73
+     - 38
    * - ``top_switch_qpsk_qam32_small``
      - small
      - PASS
-     - 263
-     - 130
+     - 69
+     - 38
    * - ``top_switch_qam16_qpsk_small``
      - small
      - PASS
-     - 300
-     - 145
+     - 93
+     - 46
    * - ``top_switch_qam16_qam32_small``
      - small
      - PASS
-     - 241
-     - 132
+     - 86
+     - 43
    * - ``top_switch_qam32_qpsk_small``
      - small
      - PASS
-     - 231
-     - 127
+     - 115
+     - 49
    * - ``top_switch_qam32_qam16_small``
      - small
      - PASS
-     - 226
-     - 125
+     - 108
+     - 48
    * - ``top_switch_slip_small``
      - small
      - PASS
-     - 197
-     - 119
+     - 123
+     - 44
    * - ``top_switch_qpsk_qam16_large``
      - large
      - PASS
-     - 1,517
-     - 439
+     - 182
+     - 159
    * - ``top_switch_qpsk_qam32_large``
      - large
      - PASS
-     - 1,576
-     - 442
+     - 186
+     - 165
    * - ``top_switch_qpsk_qam64_large``
      - large
      - PASS
-     - 1,402
-     - 441
+     - 236
+     - 164
    * - ``top_switch_qam16_qpsk_large``
      - large
      - PASS
-     - 1,010
-     - 464
+     - 253
+     - 162
    * - ``top_switch_qam16_qam32_large``
      - large
      - PASS
-     - 420
-     - 418
+     - 312
+     - 177
    * - ``top_switch_qam16_qam64_large``
      - large
      - PASS
-     - 423
-     - 422
+     - 353
+     - 181
    * - ``top_switch_qam32_qpsk_large``
      - large
      - PASS
-     - 431
-     - 429
+     - 286
+     - 165
    * - ``top_switch_qam32_qam16_large``
      - large
      - PASS
-     - 1,563
-     - 434
+     - 300
+     - 161
    * - ``top_switch_qam32_qam64_large``
      - large
      - PASS
-     - 1,500
-     - 437
+     - 305
+     - 172
    * - ``top_switch_qam64_qpsk_large``
      - large
      - PASS
-     - 1,623
-     - 447
+     - 247
+     - 168
    * - ``top_switch_qam64_qam16_large``
      - large
      - PASS
-     - 1,489
-     - 441
+     - 204
+     - 163
    * - ``top_switch_qam64_qam32_large``
      - large
      - PASS
-     - 1,583
-     - 443
+     - 188
+     - 164
    * - ``top_switch_slip_large``
      - large
      - PASS
-     - 1,460
-     - 413
+     - 148
+     - 148
    * - ``top_acquire_qam16_p32``
      - P = 32
      - PASS
-     - 92
-     - 45
+     - 74
+     - 20
    * - ``top_acquire_qam32_p32``
      - P = 32
-     - FAIL, listed
-     - 119
-     - 55
+     - FAIL
+     - 81
+     - 23
    * - ``top_acquire_qam64_p32``
      - P = 32
-     - FAIL, listed
-     - 123
-     - 57
+     - FAIL
+     - 77
+     - 21
    * - ``top_acquire_qam16_small``
      - small
      - PASS
-     - 167
-     - 105
+     - 108
+     - 38
    * - ``top_acquire_qam32_small``
      - small
-     - FAIL, listed
-     - 176
-     - 113
+     - FAIL
+     - 123
+     - 39
    * - ``top_acquire_qam16_large``
      - large
      - PASS
-     - 1,021
-     - 313
+     - 111
+     - 111
    * - ``top_acquire_qam32_large``
      - large
-     - FAIL, listed
-     - 1,675
-     - 501
+     - FAIL
+     - 202
+     - 176
    * - ``top_acquire_qam64_large``
      - large
      - PASS
-     - 1,164
-     - 327
+     - 111
+     - 104
    * - ``top_taps_p32``
      - P = 32
      - PASS
-     - 463
-     - 235
+     - 289
+     - 73
    * - ``top_taps_small``
      - small
      - PASS
-     - 334
-     - 289
+     - 311
+     - 94
    * - ``top_taps_large``
      - large
      - PASS
-     - 1,931
-     - 694
+     - 292
+     - 248
+   * - ``top_taps_ybias_p32``
+     - P = 32
+     - PASS
+     - 291
+     - 72
+   * - ``top_taps_yramp_p32``
+     - P = 32
+     - PASS
+     - 268
+     - 76
+   * - ``top_taps_yramp_edge_p32``
+     - P = 32
+     - PASS
+     - 255
+     - 76
+   * - ``top_taps_ybias_small``
+     - small
+     - PASS
+     - 353
+     - 101
+   * - ``top_taps_yramp_small``
+     - small
+     - PASS
+     - 328
+     - 102
+   * - ``top_taps_yramp_edge_small``
+     - small
+     - PASS
+     - 276
+     - 99
+   * - ``top_taps_ybias_large``
+     - large
+     - PASS
+     - 262
+     - 232
+   * - ``top_taps_yramp_large``
+     - large
+     - PASS
+     - 235
+     - 234
+   * - ``top_taps_yramp_edge_large``
+     - large
+     - PASS
+     - 249
+     - 249
    * - ``freq_steps_small``
      - small
      - PASS
-     - 8
-     - 4
+     - 2
+     - 1
    * - ``freq_steps_large``
      - large
      - PASS
-     - 9
+     - 5
+     - 3
+   * - ``freq_drift_small``
+     - small
+     - PASS
      - 8
+     - 7
+   * - ``freq_drift_large``
+     - large
+     - PASS
+     - 20
+     - 15
+   * - ``freq_wander_small``
+     - small
+     - PASS
+     - 17
+     - 15
+   * - ``freq_wander_large``
+     - large
+     - PASS
+     - 42
+     - 36
+   * - ``freq_kc_change_p32``
+     - P = 32
+     - PASS
+     - 32
+     - 17
+   * - ``freq_dropout_small``
+     - small
+     - PASS
+     - 5
+     - 3
+   * - ``freq_kc_change_small``
+     - small
+     - PASS
+     - 33
+     - 29
    * - ``eq_pin_small``
      - small
      - PASS
-     - 34
-     - 18
+     - 8
+     - 7
    * - ``eq_pin_large``
      - large
      - PASS
-     - 47
-     - 44
+     - 57
+     - 21
    * - ``eq_gain_small``
      - small
      - PASS
-     - 15
-     - 9
+     - 4
+     - 4
    * - ``eq_gain_large``
      - large
      - PASS
-     - 25
-     - 23
+     - 30
+     - 11
    * - ``model_rx_accuracy``
      - P = 32
-     - FAIL, listed
-     - 383
-     - 250
+     - FAIL
+     - 194
+     - 98
+   * - ``top_reset_core_large``
+     - large
+     - PASS
+     - 263
+     - 263
+   * - ``top_reset_bus_large``
+     - large
+     - PASS
+     - 136
+     - 136
+   * - ``top_backpressure_large``
+     - large
+     - PASS
+     - 136
+     - 136
+
 
 Top-level and model results
 ---------------------------
@@ -3516,11 +3670,13 @@ Dispersion bank change
 
 A bank change that moves one sample of residual dispersion from the
 equalizer into the bank misses the limit of 1.5 in
-``top_reconfig_minus_small`` (1.504), and ``top_reconfig_large`` (1.461),
+``top_reconfig_minus_small`` (1.505), and ``top_reconfig_large`` (1.461),
 ``top_reconfig_plus_large`` (1.447) and ``top_reconfig_minus_large`` (1.492)
 come close to it. The large figures come from ``make sim`` runs of the tree
-with the equalizer rescale at ``TAG_PRE``, where ``top_reconfig_large`` passes
-for the first time (1.509 before). The equalizer keeps correcting the moved
+with the equalizer rescale at ``TAG_PRE``. In the regression of the tree
+before that change, the same cases gave 1.486, 1.466 and 1.458, and
+``top_reconfig_minus_small`` 1.489, so these ratios move by a few hundredths
+with small changes and sit near the limit. The equalizer keeps correcting the moved
 sample until the decision-directed update has unlearned it. That update loop
 is 53 blocks in the large build, which is 83% of the judged 8,192 symbols,
 against 22% at P = 32.

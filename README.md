@@ -169,14 +169,14 @@ or `make regress` and fail neither. Each is measured in
 - `top_fmt_qam32_large` locks at 1,949,440 symbols with KC 10 and loses the frame about 250 cycles later, in the large-build 32QAM cold start of the item above, because the 32QAM phase estimate leaves a BER near 0.2 while it settles.
 - The monitor's EVM SNR reads 2.5 to 2.8 dB low for 32QAM against 2.0 dB allowed, because of the 32QAM phase-estimate error, and QPSK at 8 dB reads up to 0.53 dB high against 0.5 dB (`top_monitor_p32`, `top_monitor_small`, `top_monitor_large`).
 - `top_slip_switch_small` finds 23 wrong symbols after a commit from QPSK to 32QAM on a noise-free channel, with or without its slips, because the single-stage 32QAM estimate at A = 96 is 10 to 15 degrees off when its window holds one inner-ring symbol or none, which also leaves about 4e-5 of the symbols wrong in steady state.
-- A bank change that moves one, two or four samples of residual dispersion gives 1.504 (`top_reconfig_minus_small`), 2.410 and 10.773 (`top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`), because such a move is beyond the specification's half-sample limit, which the equalizer's update loop sets.
+- A bank change that moves one, two or four samples of residual dispersion gives 1.505 (`top_reconfig_minus_small`, 1.489 on the tree before the equalizer rescale change), 2.410 and 10.773 (`top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`), because such a move is beyond the specification's half-sample limit, which the equalizer's update loop sets.
 - `top_reconfig_half_plus_p32` and `top_reconfig_half_minus_p32` never lock, because 2.5 GHz at P = 32 is 0.163 turn per symbol, beyond the 0.125 that the frequency unit resolves (`top_reconfig_half_edge_*_p32` run at the P = 32 edge of 1.25 GHz).
 - `model_rx_accuracy` puts small-build 32QAM 0.69 dB from its twin, because both chains level off just under 1e-2 and the crossing moves with small changes.
 - Large-build 64QAM is 0.38 dB from its twin in the whole chain with the default channel draw (0.03 dB with another), because both curves are flat near 1e-2 (`make accuracy`).
 - The small build's equalizer output has an MER about 0.8 dB below the large build's on AWGN at 35 dB, with every stage replaced by its twin too, and the cause (11 against 15 taps or the block-LMS averaging) is not isolated.
 - When a drift of 1e12 Hz/s starts, or at a relock under it, the small build's frequency lag peaks near 494 units for about 36 updates before it settles to zero, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
 - A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review, not fixed).
-- `make regress` has not run on the present RTL, and the formats, reconfiguration and taps runs of the tables predate the drift integrator, because the machine time went to the changed tests (the tests that ran on it are named in `doc/verification.rst`).
+- The last complete `make regress` ran on the tree before the equalizer rescale change, the control-model step-write fix and the new latency count, so only the tests that these touch were rerun on the present tree, and the figures of the formats, taps and loops tables come from the earlier runs that `doc/verification.rst` names.
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the two tap rows drift apart by 0.008 to 0.025 rad per 131,072 symbols (limit 0.1 per interval), because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - One small-build draw in eight at +/-2.5 GHz has an NCO jitter of 0.013 sample rms against at most 0.0089 before the frequency change, with no timing setting changed and no cause looked into.
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
