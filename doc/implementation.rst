@@ -1640,6 +1640,42 @@ load of about 20 on 8 cores.
      - 5,133
      - 0
      - 11
+   * - cdc_cmul
+     - ``msl_cdc_cmul``
+     - large
+     - 7,524
+     - 866.5
+     - 551.7
+     - 15.4
+     - 1332.3
+     - 14.2
+     - 7,087
+     - 0
+     - 42
+   * - freq_pair
+     - ``msl_freq_pair``
+     - large
+     - 7,243
+     - 823.6
+     - 675.2
+     - 23.6
+     - 1394.0
+     - 11.5
+     - 6,877
+     - 0
+     - 41
+   * - eq_tree_grad
+     - ``msl_eq_adder_tree`` (16 terms)
+     - large
+     - 2,213
+     - 471.9
+     - 1372.3
+     - 6.0
+     - 1735.5
+     - 9.0
+     - 3,751
+     - 0
+     - 5
 
 The rows from ``regs_apb`` to ``cordic_freq`` were laid out on the tree whose
 RTL is that of the last complete ``make regress``, ``regs_apb`` with the hold
@@ -1647,8 +1683,15 @@ buffer limit at 100% of its cells. The rows from ``tim_nco_small`` on were laid
 out on a later tree, whose RTL includes the registered rounding constants of
 the ring quartic, with the blocks list and scripts described here.
 ``freq_quartic`` is of the default parameter set, without ring windows. The
-last two rows ran with two threads (``PNR_CORES=2``), the others with one. Every
-routed net of these 24 layouts has its wire and none misses at either corner.
+rows ``bfly_367d_de6d_s1`` and ``bfly_3f6b_f763_s1`` ran with two threads
+(``PNR_CORES=2``), the others with one.
+The rows ``cdc_cmul``, ``freq_pair`` and ``eq_tree_grad`` were laid out on the
+tree of the last ``.ci/run``, whose RTL adds the equalizer rescale at
+``TAG_PRE``, which none of the three holds. ``eq_tree_grad`` stopped at the
+default hold buffer count in clock tree repair on its first attempt and
+passes with ``MSL_HOLD_BUFFERS=100``, with two threads. ``monitor`` was
+stopped unfinished in detailed routing at the end of the session. Every
+routed net of these 27 layouts has its wire and none misses at either corner.
 The hold margins are small, 2.8 to 54.0 ps. The pins of each module are placed
 by the flow, not by its parent, so the wires between modules are not covered.
 
@@ -1657,15 +1700,14 @@ net with no DRC violation but ended with -3.9 ps of hold slack at the slow
 corner, on the reset removal check of a counter flop. It passes with the hold
 margin given above.
 
-These are 24 of the 44 lines of ``syn/pnr/blocks.list``. The other 20 lines
+These are 27 of the 44 lines of ``syn/pnr/blocks.list``. The other 17 lines
 were not run for lack of machine time, so they have no passing layout yet:
 
-``cdc_cmul``, ``freq_pair``, ``monitor``, ``cpr_slicer``, ``fft_bfly_shift0``,
-``fft_bfly_shift1``, ``eq_tree_lane_large``, ``eq_tree_lane_small``,
-``eq_tree_grad``, ``cpr_cov_small``, ``cpr_cov_large``, ``cpr_unwrap_small``,
-``cpr_unwrap_large``, ``cpr_window_small``, ``cpr_window_large``,
-``regs_large``, ``regs_small``, ``ctrl_large``, ``ctrl_small`` and
-``demap_llr_small``.
+``monitor``, ``cpr_slicer``, ``fft_bfly_shift0``, ``fft_bfly_shift1``,
+``eq_tree_lane_large``, ``eq_tree_lane_small``, ``cpr_cov_small``,
+``cpr_cov_large``, ``cpr_unwrap_small``, ``cpr_unwrap_large``,
+``cpr_window_small``, ``cpr_window_large``, ``regs_large``, ``regs_small``,
+``ctrl_large``, ``ctrl_small`` and ``demap_llr_small``.
 
 The units that hold lanes, the equalizer products and tap bank, and the adder
 tree of ``msl_cdc_ted`` are not laid out. The tied butterflies carry the

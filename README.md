@@ -154,7 +154,7 @@ every figure are in `doc/implementation.rst`.
 | Make target | Result | Met |
 |---|---|---|
 | `make synth` | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
-| `make pnr` | 24 of the 44 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
+| `make pnr` | 27 of the 44 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
 | `make gate` | control, frame and frequency netlists leave reset from X with every control output known, `top_e2e_p32` passes with the control and frame netlists in place | partly |
 
 ## Known issues
@@ -184,7 +184,7 @@ or `make regress` and fail neither. Each is measured in
 - The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, and the equalizer's rescale at `TAG_PRE` was not timed again, because the whole run takes about an hour of a loaded machine.
 - A constant-twiddle butterfly's slack moves by up to about 130 ps, because it depends on which 32 butterflies are synthesized with it.
 - The synthesis flow cannot time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, because it models each lane by hand.
-- `make pnr` has no passing layout for 20 of its 44 lines (`cdc_cmul`, `freq_pair`, `monitor`, `cpr_slicer`, both `fft_bfly_shift*`, the three adder trees, both builds of `cpr_cov`, `cpr_unwrap`, `cpr_window`, `regs` and `ctrl`, and `demap_llr_small`), because they were not run for lack of machine time.
+- `make pnr` has no passing layout for 17 of its 44 lines (`monitor`, stopped in detailed routing at the end of the session, and `cpr_slicer`, both `fft_bfly_shift*`, the two lane adder trees, both builds of `cpr_cov`, `cpr_unwrap`, `cpr_window`, `regs` and `ctrl`, and `demap_llr_small`), because they were not run to the end for lack of machine time.
 - The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks.
 - The ingest netlist has not been taken through reset, because the Icarus compile of its 914,269 cells needs more than the 9.6 GB that the shared machine had free.
 - The carrier recovery, timing, demapper, equalizer and dispersion units have no flat netlist, because the flat carrier recovery did not finish in an hour and the others are 4 to 17 times the ingest unit in the small build.
