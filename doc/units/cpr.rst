@@ -9,9 +9,11 @@ which builds on Diniz et al., *Low-complexity carrier phase recovery based on
 principal component analysis for square-QAM modulation formats*. One circuit
 serves QPSK, 16QAM, 32QAM and 64QAM. A control block masks the unused low bits
 of the estimator for the lower formats, and magnitude scaling lifts the inner
-ring so that 32QAM can be estimated too. The unit also makes the decisions for
-lanes 0 to G-1 and returns the decision-directed error to the equalizer and the
-EVM sums to the monitor.
+ring so that 32QAM can be estimated too. For 32QAM and 64QAM two
+decision-directed refinement passes follow the PCPE stage and correct its
+phase by less than an eighth of a turn. The unit also makes the decisions for
+lanes 0 to G-1 and returns the decision-directed error of the PCPE stage to
+the equalizer and the EVM sums of its output to the monitor.
 
 The two polarizations are estimated separately with the same arithmetic.
 Block t is the block on the input ports in cycle t, SB = P/32 is the number of
@@ -88,25 +90,28 @@ Ports
      - Small (P = 64)
      - P = 32
    * - ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_phase_*`` (L_CPR)
-     - 27 + D
-     - 28
-     - 29
-     - 31
+     - 79 + 3D
+     - 82
+     - 85
+     - 91
    * - ``cpr_err_*`` (L_CPR_ERR)
      - 31 + D
      - 32
      - 33
      - 35
    * - ``cpr_evm_*``
-     - 35 + D
-     - 36
-     - 37
-     - 39
+     - L_CPR + 8
+     - 90
+     - 93
+     - 99
 
-The latencies do not depend on A or on the format, because the symbol delay
-line is sized for A = 256. The equalizer therefore sees the error of a block
-L_FRQ + L_CPR_ERR = 36, 37 or 39 cycles after the block left it, in the large,
-small and P = 32 builds.
+The PCPE stage derotates a block 27 + D cycles after it entered (L_PCPE), and
+each refinement pass adds L_REF = 26 + D cycles. The latencies do not depend
+on A or on the format, because the symbol delay line is sized for A = 256 and
+the refinement passes run, gated, in every format. The equalizer sees the
+error of a block L_FRQ + L_CPR_ERR = 36, 37 or 39 cycles after the block left
+it, in the large, small and P = 32 builds, because the error is taken from
+the PCPE stage and not after the refinement.
 
 Settings
 --------
@@ -173,20 +178,19 @@ Magnitude scaling
 
 For each masked symbol u + jv the unit forms
 m = max(\|u\|, \|v\|) + (min(\|u\|, \|v\|) >> 1). When m < L (strictly less), both
-parts are shifted left by k and each is then clamped to the range
-±(2^(CPR_W-1) - 2^(CPR_W-E)), the largest magnitude that the mask leaves.
-Scaling affects the estimate only, never the symbols that are derotated. The
-threshold keeps the inner ring of each QAM format (the four points (±1, ±1)
-for 32QAM). QPSK has L = 0 and is never scaled. For 16QAM and 64QAM, L 2^k
-stays within 2^(CPR_W-1), so the clamp never acts. For 32QAM the clamp acts
-on every lifted part above 31 (15 when CPR_W = 8), and it keeps every product
-below within its word. Note that this includes the inner ring whenever the
-carrier phase turns it off the diagonals (at 45° its parts are 0 and 34).
-Because the clamp is square to the axes, it pulls the estimate of a turned
-constellation toward the axes. The bias is largest at low Es/N0, where noise
-takes more inner-ring parts past the clamp. For example, with CPR_W = 9 and
-32QAM, a symbol with u = 56 and v = 0 is on L and stays, u = 24 and v = 24
-(the inner ring) becomes 192 and 192, and u = 54 and v = 0 becomes 254 and 0.
+parts are shifted left by k. Scaling affects the estimate only, never the
+symbols that are derotated. The threshold keeps the inner ring of each QAM
+format (the four points (±1, ±1) for 32QAM). QPSK has L = 0 and is never
+scaled.
+
+The lifted parts are carried in CPR_W + 1 bits and are never clamped. A part
+below L is lifted to at most (L - 1) 2^k, which is 432 for 32QAM with
+CPR_W = 9 (masked parts are even) and 216 with CPR_W = 8, so every lifted part
+fits. A clamp square to the axes would pull the estimate of a turned
+constellation toward the axes, because the inner ring's parts at 45° are 0
+and 34 before the lift. For example, with CPR_W = 9 and 32QAM, a symbol with
+u = 56 and v = 0 is on L and stays, u = 24 and v = 24 (the inner ring)
+becomes 192 and 192, and u = 54 and v = 0 becomes 432 and 0.
 
 The 32QAM shift is 3 rather than 2 because the cross constellation has no
 corner points. Its outer points carry most of the fourth-power sum with a
@@ -205,10 +209,10 @@ that fix its principal axis are, with SH = 4 CPR_W - 24 (12 or 8):
 
   p = (zr² - zi²) >> SH, q = (zr zi) >> (SH - 1)
 
-zr and zi fit in 2 CPR_W - 2 bits, and p and q are exact in 20 bits. p is the
+zr and zi fit in 2 CPR_W bits, and p and q are exact in 23 bits. p is the
 difference of the two variances and q the covariance times two, so the trace
 of the covariance matrix, which does not move the axis, is not formed. The
-sums Σp and Σq over the 32 symbols of each sub-block are exact in 25 bits.
+sums Σp and Σq over the 32 symbols of each sub-block are exact in 28 bits.
 
 Window
 ------
@@ -220,13 +224,13 @@ ahead). A sub-block i in that range is left out when its TAG_EPOCH differs from
 that of sub-block j, or its TAG_VALID differs. Near a commit the window is
 therefore cut to the sub-blocks of its own epoch. This is exact as long as two
 commits are at least eight sub-blocks apart. The window sums X = Σp and Y = Σq
-are exact in 28 bits and are built as a three-level adder tree over eight
+are exact in 31 bits and are built as a three-level adder tree over eight
 masked inputs.
 
 Phase estimate
 --------------
 
-The CORDIC defined for the frequency offset unit, with N_IT = 10 and 28-bit
+The CORDIC defined for the frequency offset unit, with N_IT = 10 and 31-bit
 inputs, gives ψ, the angle of X + jY in
 units of 2^-18 turn. The raw phase is r = ψ >> 4 in units of 2^-16 turn,
 between -8192 and 8191, which is a quarter of ψ. For every square QAM format
@@ -236,7 +240,7 @@ a quarter turn.
 Estimate accuracy
 -----------------
 
-The window sum is a fourth-power statistic of the lifted symbols. Every point
+This section describes the PCPE stage alone, before the refinement. The window sum is a fourth-power statistic of the lifted symbols. Every point
 that does not lie on a diagonal of the grid adds a term whose angle is not four
 times the carrier phase, so the estimate carries a self-noise that does not
 fall with Es/N0. Without noise and at A = 96, its rms error on one
@@ -277,39 +281,108 @@ state without changing it.
 Derotation
 ----------
 
-Every symbol of sub-block j is multiplied by exp(-jφ_j) with the sine table
-of the frequency offset unit (a = φ_j >> 6, C(a), S(a)):
+The input symbols u + jv of sub-block j are derotated by a phase φ with the
+sine table of the frequency offset unit (a = φ >> 6, C(a), S(a)):
 
   re = sat_10((u C + v S + 8192) >> 14), im = sat_10((v C - u S + 8192) >> 14)
 
-``cpr_phase_x`` and ``cpr_phase_y`` show φ_0 of each polarization with the
-block on ``cpr_x``.
+This is done three times on every symbol, always from the input symbols. The
+PCPE stage derotates by the unwrapped phase φ_j, giving y0. The first
+refinement pass derotates by φ1_j, giving y1. The second pass derotates by
+φ2_j, giving the output on ``cpr_x`` and ``cpr_y``. ``cpr_phase_x`` and
+``cpr_phase_y`` show φ2_0 of each polarization with the block on ``cpr_x``.
 
-Decisions, error and EVM
-------------------------
+Decisions
+---------
 
-Lanes 0 to G-1 of ``cpr_x`` and ``cpr_y`` (y = re + j im) are decided on the
-grid of the block format, with g = GRID_QPSK, GRID_QAM16, GRID_QAM32 or
-GRID_QAM64 and the largest coordinate M = 1, 3, 5 or 7. For each part,
-n = 2 floor(y / 2g) + 1 clamped to [-M, M], so a value exactly on a threshold
-goes to the upper point. For 32QAM a result with \|n_re\| = \|n_im\| = 5 is a
-missing corner, and it is moved to the nearer point: n_im becomes ±3 (same
-sign) when \|re\| ≥ \|im\|, otherwise n_re does. The decision is d = g n.
+A symbol y = re + j im is decided on the grid of its block's format, with
+g = GRID_QPSK, GRID_QAM16, GRID_QAM32 or GRID_QAM64 and the largest
+coordinate M = 1, 3, 5 or 7. For each part, n = 2 floor(y / 2g) + 1 clamped
+to [-M, M], so a value exactly on a threshold goes to the upper point. For
+32QAM a result with \|n_re\| = \|n_im\| = 5 is a missing corner, and it is
+moved to the nearer point: n_im becomes ±3 (same sign) when
+\|re\| ≥ \|im\|, otherwise n_re does. The decision is d = g n. Both
+refinement passes, the equalizer error and the EVM sums use this rule.
 
-With e = y - d (11 bits) and θ_k = (``frq_ph`` of lane k + φ_0) mod 65536,
-a = θ_k >> 6, the error sent to the equalizer is
+Refinement
+----------
+
+The PCPE estimate rests on a fourth-power statistic, and for 32QAM it rests
+mostly on the few inner-ring symbols of a window. Two decision-directed passes
+therefore follow it in 32QAM and 64QAM. Each pass decides every symbol
+derotated by the phase before it, correlates the input symbols with those
+decisions over the same window as the PCPE sums, and moves the phase toward
+the angle of that correlation. Pass 1 decides y0 and gives φ1, pass 2 decides
+y1 and gives φ2.
+
+The pass works in the input frame. For every symbol, t = t_re + j t_im is the
+estimator input of the same symbol after truncation and masking (see
+Estimator input and masks, before magnitude scaling), and n is the decision
+coordinate pair of the symbol derotated by the phase before the pass. Each
+symbol gives
+
+  a = t_re n_re + t_im n_im, b = t_im n_re - t_re n_im
+
+the real and imaginary parts of t conj(n). Because every term is in the input
+frame, the sub-blocks of a window add coherently even though each was
+derotated by its own phase. a and b are exact in 13 bits. Their sums over the
+32 symbols of each sub-block are exact in 18 bits, and the window sums
+X_r = Σa and Y_r = Σb are formed over exactly the window of the PCPE sums
+(the same n, lb, la and the same exclusion of sub-blocks of another epoch or
+validity), exact in 21 bits.
+
+The CORDIC with N_IT = 10 and 21-bit inputs gives the angle ψ_r of
+X_r + jY_r in units of 2^-18 turn. The correction of sub-block j is
+
+  e = ((ψ_r >> 2) - φ_j) mod 65536, taken as a signed 16-bit value
+
+  c = min(max(e, -8191), 8191), or c = 0 when X_r = Y_r = 0
+
+and the pass phase is (φ_j + c) mod 65536. Note that both passes measure the
+correction from the PCPE phase φ_j and not from the pass before. The
+correction is therefore always less than an eighth of a turn, so a pass never
+moves a symbol into another quadrant. The unwrap and its quadrant count, the
+pilot slip handling of the frame unit and the equalizer error all stay those
+of the PCPE stage.
+
+In QPSK and 16QAM both passes are off and c = 0, so the output is y0 and
+φ2 = φ. The refinement takes the block's format mask as the estimator does.
+The product registers of a pass load only while the block's format enables
+it (or while they still hold a one, to clear it), and a, b and the
+decisions are ANDed with the enable before they are registered, so the pass
+logic does not toggle in QPSK and 16QAM.
+
+Two passes are used because one does not meet the penalty budget. With
+floating-point stand-ins of the passes and the frequency offset given, on AWGN
+with 200 kHz of phase noise (``make penalty PENALTY_ARGS="--channels phase
+--phase-stages cprdd cprdd2"``), one pass leaves 32QAM 2.04 dB (large) and
+1.79 dB (small) from theory at BER 1e-3 against 1.5 dB allowed, and 64QAM
+levels off near 6e-5. Two passes give 0.93 dB and 1.12 dB for 32QAM and
+0.71 dB for 64QAM, with 1.7e-5 at 28 dB.
+
+Error and EVM
+-------------
+
+Lanes 0 to G-1 of y0 are decided. With e = y0 - d (11 bits) and
+θ_k = (``frq_ph`` of lane k + φ_0) mod 65536, a = θ_k >> 6, the error sent to
+the equalizer is
 
   err_re = sat_12((e_re C - e_im S + 8192) >> 14), err_im = sat_12((e_re S + e_im C + 8192) >> 14)
 
 which is y_eq - d exp(j(φ_frq + φ_cpr)) in the equalizer frame, rounded half
-up. The EVM sums of one block and polarization are Σ(e_re² + e_im²) and
-Σ(d_re² + d_im²) over lanes 0 to G-1, exact and zero-extended to 32 bits.
+up, with the PCPE phase φ_0.
+
+Lanes 0 to G-1 of the output (``cpr_x`` and ``cpr_y``) are decided again for
+the EVM. With e = y - d, the EVM sums of one block and polarization are
+Σ(e_re² + e_im²) and Σ(d_re² + d_im²) over those lanes, exact and
+zero-extended to 32 bits.
 
 Reset
 -----
 
 ``rst_n`` clears the active settings, the unwrap state (r' = 0 and Q = 0),
-the mask and setting registers of the pipeline and every tag flop. Data flops
+the mask, enable and setting registers of the pipeline and every tag flop,
+including the validity and epoch history of both refinement windows. Data flops
 and the symbol delay line are not reset. Outputs before the pipeline has
 filled carry the reset tag, so ``cpr_err_valid`` and ``cpr_evm_valid`` stay
 low. The symbols, phases and sums of a block without TAG_VALID are not
