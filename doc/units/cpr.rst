@@ -183,10 +183,10 @@ symbols that are derotated. The threshold keeps the inner ring of each QAM
 format (the four points (±1, ±1) for 32QAM). QPSK has L = 0 and is never
 scaled.
 
-The lifted parts are carried in CPR_W + 1 bits and are never clamped. A part
-below L is lifted to at most (L - 1) 2^k, which is 432 for 32QAM with
-CPR_W = 9 (masked parts are even) and 216 with CPR_W = 8, so every lifted part
-fits. A clamp square to the axes would pull the estimate of a turned
+The lifted parts are carried in CPR_W + 1 bits and are never clamped. A
+lifted part is below L 2^k. For 32QAM it is at most 432 with CPR_W = 9,
+because the mask leaves only even parts and 54 is the largest even part below
+56, and at most 216 with CPR_W = 8, so every lifted part fits. A clamp square to the axes would pull the estimate of a turned
 constellation toward the axes, because the inner ring's parts at 45° are 0
 and 34 before the lift. For example, with CPR_W = 9 and 32QAM, a symbol with
 u = 56 and v = 0 is on L and stays, u = 24 and v = 24 (the inner ring)
@@ -329,19 +329,30 @@ derotated by its own phase. a and b are exact in 13 bits. Their sums over the
 32 symbols of each sub-block are exact in 18 bits, and the window sums
 X_r = Σa and Y_r = Σb are formed over exactly the window of the PCPE sums
 (the same n, lb, la and the same exclusion of sub-blocks of another epoch or
-validity), exact in 21 bits.
+validity), exact in 21 bits. A pass also leaves out every sub-block i whose
+phase before the pass differs from that of the centre sub-block j by a
+quarter of a quadrant or more, that is when ((φ'_i - φ'_j) mod 65536, taken
+as a signed 16-bit value) is 4096 or more, or -4096 or less, with φ' = φ for
+pass 1 and φ1 for pass 2. Each term lies near the phase its sub-block was
+decided with, so across an unwrap slip the two sides of a window are a
+quadrant apart and would pull the correction of every sub-block near the slip
+half way between them, where the pilots cannot remove it. With the cut, a
+sub-block near a slip keeps the correction of its own side, and the slip stays
+a whole quadrant that the frame unit corrects.
 
 The CORDIC with N_IT = 10 and 21-bit inputs gives the angle ψ_r of
 X_r + jY_r in units of 2^-18 turn. The correction of sub-block j is
 
   e = ((ψ_r >> 2) - φ_j) mod 65536, taken as a signed 16-bit value
 
-  c = min(max(e, -8191), 8191), or c = 0 when X_r = Y_r = 0
+  c = min(max(e, -8127), 8127), or c = 0 when X_r = Y_r = 0
 
 and the pass phase is (φ_j + c) mod 65536. Note that both passes measure the
-correction from the PCPE phase φ_j and not from the pass before. The
-correction is therefore always less than an eighth of a turn, so a pass never
-moves a symbol into another quadrant. The unwrap and its quadrant count, the
+correction from the PCPE phase φ_j and not from the pass before. The limit is
+8127 and not 8191 because the derotation reads the sine table at φ >> 6, so
+the rotation applied can differ from the PCPE rotation by up to 63 units more
+than c. With 8127 it stays below an eighth of a turn (at most 127 table
+steps), so a pass never moves a symbol into another quadrant. The unwrap and its quadrant count, the
 pilot slip handling of the frame unit and the equalizer error all stay those
 of the PCPE stage.
 
@@ -352,7 +363,12 @@ it (or while they still hold a one, to clear it), and a, b and the
 decisions are ANDed with the enable before they are registered, so the pass
 logic does not toggle in QPSK and 16QAM.
 
-Two passes are used because one does not meet the penalty budget. With
+The reference circuit has no such pass. The PCPE stage is kept as the
+reference describes it, and the passes are added after it because the
+requirements' penalty and accuracy targets for 32QAM and 64QAM are not met by
+the PCPE estimate alone (see the verification document, section
+Implementation penalty). Two passes are used because one does not meet the
+penalty budget. With
 floating-point stand-ins of the passes and the frequency offset given, on AWGN
 with 200 kHz of phase noise (``make penalty PENALTY_ARGS="--channels phase
 --phase-stages cprdd cprdd2"``), one pass leaves 32QAM 2.04 dB (large) and
