@@ -13,6 +13,7 @@
 #define ACQ_LINEWIDTH_HZ 200e3
 #define ACQ_ESN0_DB 9.8
 #define ACQ_BER_SUPERFRAMES 4
+#define ACQ_JITTER_CYCLES 8192
 #define ACQ_PULL_IN_PPM 0.5
 #define ACQ_DRAW_SEED_STEP 1009
 
@@ -333,8 +334,8 @@ static void bench_cycle(acq_bench_t *b) {
     if (fabs(residual_ppm(b)) > ACQ_PULL_IN_PPM) b->pull_in_end = b->cycle;
   }
 
-  /* Compare the NCO with the channel delay of the block now entering */
-  if (b->watch_jitter && b->counting) {
+  /* Compare the NCO with the channel delay of the block now entering, from the start of the BER count */
+  if (b->watch_jitter && (b->counting || b->jitter_count > 0)) {
     double nco = (double)msl_wrap((probe->timing.tim_status >> 16) & 0x3ff, 10) +
                  (probe->timing.tim_status & 0xffff) / 65536.0;
     double applied = (double)msl_wrap((probe->timing.tim_status >> 16) & 0x3ff, 10) +
@@ -679,6 +680,10 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
   /* Locked traffic */
   b->watch_jitter = 1;
   measure_ber(b, ACQ_BER_SUPERFRAMES, &r->bits, &r->errors);
+
+  /* Keep the jitter window open for 8,192 cycles in all. More than half of the NCO error power lies
+     at periods above 600 cycles, so a window of a few superframes reads low and scatters. */
+  if (b->jitter_count < ACQ_JITTER_CYCLES) run_cycles(b, ACQ_JITTER_CYCLES - b->jitter_count);
   b->watch_jitter = 0;
   if (b->jitter_count > 1) {
     double mean = b->jitter_sum / b->jitter_count, applied_mean = b->applied_sum / b->jitter_count;
