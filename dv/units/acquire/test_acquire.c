@@ -13,9 +13,11 @@
 #define ACQ_LINEWIDTH_HZ 200e3
 #define ACQ_ESN0_DB 9.8
 #define ACQ_BER_SUPERFRAMES 4
-#define ACQ_JITTER_CYCLES 8192
 #define ACQ_PULL_IN_PPM 0.5
 #define ACQ_DRAW_SEED_STEP 1009
+
+/* Length of the NCO jitter window, never shorter than the BER count */
+static long long jitter_cycles = 8192;
 
 /* Format of a single case, QPSK unless overridden */
 static int acq_format = MSL_FMT_QPSK;
@@ -681,9 +683,9 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
   b->watch_jitter = 1;
   measure_ber(b, ACQ_BER_SUPERFRAMES, &r->bits, &r->errors);
 
-  /* Keep the jitter window open for 8,192 cycles in all. More than half of the NCO error power lies
-     at periods above 600 cycles, so a window of a few superframes reads low and scatters. */
-  if (b->jitter_count < ACQ_JITTER_CYCLES) run_cycles(b, ACQ_JITTER_CYCLES - b->jitter_count);
+  /* Keep the jitter window open past the BER count. More than half of the NCO error power lies at
+     periods above 600 cycles, so a window of a few superframes reads low and scatters. */
+  if (b->jitter_count < jitter_cycles) run_cycles(b, jitter_cycles - b->jitter_count);
   b->watch_jitter = 0;
   if (b->jitter_count > 1) {
     double mean = b->jitter_sum / b->jitter_count, applied_mean = b->applied_sum / b->jitter_count;
@@ -863,6 +865,7 @@ static int acq_override(acq_case_t *tc, const char *text) {
   else if (!strcmp(name, "spread_cfo")) spread_ghz = value;
   else if (!strcmp(name, "draw")) acq_draw = (int)value;
   else if (!strcmp(name, "draws")) acq_draws = (int)value;
+  else if (!strcmp(name, "jitter_cycles")) jitter_cycles = (long long)value;
   else if (!strcmp(name, "tau")) tc->timing_phase = value;
   else if (!strcmp(name, "format")) acq_format = (int)value;
   else if (!strcmp(name, "kp")) cold_kp = (int)value;
