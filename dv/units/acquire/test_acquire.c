@@ -683,8 +683,8 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
   b->watch_jitter = 1;
   measure_ber(b, ACQ_BER_SUPERFRAMES, &r->bits, &r->errors);
 
-  /* Keep the jitter window open past the BER count. More than half of the NCO error power lies at
-     periods above 600 cycles, so a window of a few superframes reads low and scatters. */
+  /* Keep the jitter window open past the BER count. The timing loop has a natural period of 1,500
+     to 2,100 cycles, so a window of a few superframes reads low and scatters. */
   if (b->jitter_count < jitter_cycles) run_cycles(b, jitter_cycles - b->jitter_count);
   b->watch_jitter = 0;
   if (b->jitter_count > 1) {
