@@ -3295,15 +3295,21 @@ group delay by 5.208 samples, as 0 to 2.5 GHz does at full width.
 
 The large build starts its timing loop at a gain of kp = 1 with a
 3,000-cycle timing step, and software commits kp = 2 two superframes after
-the first valid LLR, which halves the NCO jitter. After the first lock the
-timing step of every build is shortened to 512 cycles, because the integral
-path keeps the clock through a loss of lock. The testbenches and both
-harnesses program this sequence.
+the first valid LLR, which lowers the NCO jitter by about 7% (0.0080 against
+0.0086 sample rms on average over eight draws at +2.5 GHz, ``acquire 128
+spread draws=8 spread_cfo=2.5`` as it is and with ``track_kp=1``). Both
+figures are taken over 8,192 cycles. After the first lock the timing step of
+every build is shortened to 512 cycles, because the integral path keeps the
+clock through a loss of lock. The testbenches and both harnesses program this
+sequence.
 
-The last full run of ``make acquisition DRAWS=8``, on the tree that holds the
-ring-selected coarse estimate, passed all of its 360 checks and gave the
-table below to the symbol. Symbols are counted to the first valid LLR beat from reset release,
-and the BER is taken over four superframes from two superframes after lock.
+The last full run of ``make acquisition DRAWS=8``, on the tree with the drift
+integrator of the frequency loop, passed all of its 360 checks and gave the
+table below. Symbols are counted to the first valid LLR beat from reset
+release. The BER is taken over four superframes from two superframes after
+lock, and the NCO jitter over 8,192 cycles from the same point. The cold-start
+and pull-in columns are the same as in the run before, on the tree that holds
+the ring-selected coarse estimate.
 
 .. list-table:: Cold start over eight channel draws per offset, ``make acquisition DRAWS=8``
    :header-rows: 1
@@ -3320,43 +3326,43 @@ and the BER is taken over four superframes from two superframes after lock.
      - 1,466,240
      - 1,482,624
      - 422,656
-     - 1.84e-3
-     - 0.0045
+     - 1.82e-3
+     - 0.0107
    * - large
      - 0
      - 1,466,240
      - 1,507,200
      - 326,912
-     - 1.60e-3
-     - 0.0041
+     - 1.72e-3
+     - 0.0089
    * - large
      - +2.5 GHz
      - 1,466,240
      - 1,490,816
      - 309,632
-     - 1.85e-3
-     - 0.0075
+     - 1.80e-3
+     - 0.0095
    * - small
      - -2.5 GHz
      - 671,360
      - 695,936
      - 203,264
-     - 1.67e-3
-     - 0.0119
+     - 1.69e-3
+     - 0.0098
    * - small
      - 0
      - 671,360
      - 712,320
      - 246,464
-     - 1.88e-3
-     - 0.0075
+     - 1.91e-3
+     - 0.0113
    * - small
      - +2.5 GHz
      - 671,360
      - 704,128
      - 544,960
-     - 1.80e-3
-     - 0.0130
+     - 1.77e-3
+     - 0.0118
 
 Every step before the frame search lasts its programmed dwell. A large-build
 cold start therefore spends 305,152 symbols on register programming and the
@@ -3368,12 +3374,15 @@ small), and they make up the whole spread of the table. The slowest large
 cold start leaves a margin of 24.6% to the 2,000,000 symbols of the
 specification.
 
-In the same run a relock after loss of signal took 873,344 symbols large and
-439,680 small, a relock after a timing range error 921,472 and 492,416, and a
-relock after loss of frame 50,560 to 66,944 and 33,472 to 41,664. The
-small-build ``clock`` case (-20 ppm with a static timing phase) locked with a
-BER of 1.83e-3, and the large-build relock after loss of signal with
-1.59e-3. Before the frequency unit tracked on pilot pairs inside a block,
+In the same run a relock after loss of signal took 865,152 symbols large and
+447,872 small, a relock after a timing range error 929,664 and 484,224, and a
+relock after loss of frame 66,944 to 83,328 and 33,472 to 49,856. The loss is
+forced after the jitter window, so it now falls later in the frame. With a
+jitter window of the BER count alone (``jitter_cycles=256`` large and 512
+small) the relocks after loss of frame take 50,560 to 66,944 and 33,472 to
+41,664 symbols, as in the run before. The small-build ``clock`` case (-20 ppm
+with a static timing phase) locked with a BER of 1.87e-3, and the large-build
+relock after loss of signal with 2.00e-3. Before the frequency unit tracked on pilot pairs inside a block,
 these two cases gave 6.42e-2 and 0.104, because the word handed over to
 tracking was tens of MHz off and the loop removed it only slowly.
 
@@ -3829,10 +3838,41 @@ error of every superframe: -0.087, -0.033 and +0.013 samples in superframes
 settling, and it keeps no offset. ``top_loops_cd_edge_small`` passes at
 0.010 samples off. Both runs are on the tree with the drift integrator.
 
-In the small build one channel draw in eight at +/-2.5 GHz shows an NCO
-jitter of 0.013 sample rms, against at most 0.0089 before the frequency
-change. The timing settings of the small build did not change, and this was
-not looked into.
+The small-build NCO jitter of 0.013 sample rms in one draw in eight at
++/-2.5 GHz (draw 7, 0.0130 at +2.5 GHz and 0.0119 at -2.5 GHz), against at
+most 0.0089 on an earlier tree, came from the measurement window and not from
+a loop. The harness took the jitter over the four superframes of the BER
+count, which are 512 cycles in the small build and 256 in the large build.
+With ki = 0 and the detector slope of about 1,200 per sample, the integral
+path gives the small-build timing loop a natural period of about 2,100
+cycles by estimate. A window of a few hundred cycles therefore sees only part
+of the error, reads low, and gives a figure that depends on where it falls.
+Over 65,536 cycles from the same start,
+draws 7 and 3 at +2.5 GHz give 0.0102 and 0.0101 sample rms, where the short
+window gave 0.0130 and 0.0049 (``build/acquisition/acquire 64 spread draw=7
+draws=1 spread_cfo=2.5 jitter_cycles=65536``, the binary of ``make
+acquisition``, and ``jitter_cycles=512`` for the short window).
+
+The frequency unit plays no part, because the timing loop closes ahead of it.
+Draw 7 gives 0.0130 or 0.0131 at +2.5 GHz and 0.0118 or 0.0119 at -2.5 GHz on
+the trees before the drift integrator, before the frequency gains were reset
+to 6/1/3 and before the pilot-pair tracking (``acquire 64 spread draws=8
+spread_cfo=2.5`` and ``spread_cfo=-2.5``, built from each tree as ``make
+acquisition`` builds it). The figures moved with the
+half-up rounding of the Gram-Schmidt steps in the ingest model, which changes
+every sample. With that rounding undone on the present tree, draw 7 at
++2.5 GHz locks at 695,936 symbols instead of 671,360, and its jitter reads
+0.0072 over the short window and 0.0093 over 8,192 cycles, against 0.0130 and
+0.0101 with the rounding. The 0.0089 was draw 1 at 0 GHz on the tree before
+the rounding. Over 8,192 cycles the eight small-build draws give 0.0069 to
+0.0127 sample rms at +/-2.5 GHz without the rounding and 0.0074 to 0.0118 with
+it, so the jitter itself did not change.
+
+The harness now takes the NCO jitter over 8,192 cycles from the start of the
+BER count, and ``jitter_cycles=`` sets another length. The cold-start table
+above gives that window. A small-build draw takes 6 to 8 s of model time
+instead of 3 to 5 s, a large-build draw 13 to 17 s instead of about 7 s, and
+the whole of ``make acquisition DRAWS=8`` took 12.5 minutes of wall time.
 
 Only 6 bits of the timing phase reach the interpolator (1/64 sample). When
 the phase dithers across a step the timing error reaches 1/128 sample, which

@@ -257,14 +257,16 @@ range of the proportional path. That range is 5.8 ppm at kp = 2 and 11.6 ppm
 at kp = 1 in the large build, and 11.6 ppm at kp = 2 in the small build, so
 it is reached well before the 0.5 ppm of the table. In the large build
 kp = 1 shortens the pull-in about threefold. kp = 0 rang on the loop delay
-and pulled in more slowly than kp = 1 in the draw that was tried. In the small build kp = 1 triples the NCO jitter
-without a faster pull-in, so keep kp = 2 there.
+and pulled in more slowly than kp = 1 in the draw that was tried. In the
+small build kp = 1 raises the NCO jitter by about 40% without a faster
+pull-in, so keep kp = 2 there (0.0138 against 0.0099 sample rms on average
+over eight draws at +2.5 GHz, ``kp=1 track_kp=1`` in the acquisition harness).
 
 The integral path keeps the clock through a loss of lock and a range error,
 so a relock needs no pull-in. After the first lock you can therefore shorten
 the dwell of the timing step to a few hundred cycles, and in the large build
-you can commit kp = 2 if the cold start used kp = 1, which halves the NCO
-jitter.
+you can commit kp = 2 if the cold start used kp = 1, which lowers the NCO
+jitter by about 7%.
 
 Status
 ------

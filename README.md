@@ -135,10 +135,10 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | Whole chain from the ADC against its twin at BER 1e-2 | 0.3 dB | QPSK and 16QAM of both builds within 0.06 dB; large-build 64QAM 0.38 dB with the default channel draw and 0.03 dB with another; 32QAM unmeasured (small: neither chain reaches 1e-2 by 21 dB, large: no lock of the twin) | `make accuracy` | no, 32QAM and large-build 64QAM |
 | Reconfiguration, BER after the boundary over steady state | 1.5, lock kept | format 0.695 to 1.239, window 0.927 to 0.990, bank change of half a sample (the specification's limit) 0.979 to 1.262 at 0 and +/-2.5 GHz in the small and large builds, no loss of lock | `make regress` (`top_reconfig_*`, `top_reconfig_half_*`, `top_switch_*`) | yes |
 | Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small | `make acquisition` | QPSK yes, large-build 32QAM no |
-| Relock | 2,000,000 symbols | 921,472 large and 492,416 small at most | `make acquisition` | yes |
+| Relock | 2,000,000 symbols | 929,664 large and 484,224 small at most | `make acquisition` | yes |
 | Penalty against theory at BER 1e-3 on AWGN and 200 kHz phase noise | 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM, no floor | QPSK 0.20 and 0.23 dB, 16QAM 0.49 and 0.74 dB (large and small), each below 1e-5 without a floor; 64QAM 1.49 dB at 1e-2 with a floor near 2.2e-3; 32QAM 4.02 dB large and 1e-3 not reached small | `make penalty` | no, 32QAM and 64QAM |
 | Residual frequency after hand-over, and under a drift of 1e12 Hz/s | 256 units (wander: 256 large at 64QAM, 430 small at 32QAM) | steady lag under the drift -0.73 units at P = 32, 0.47 small, -3.03 large, with a transient peak of 243 units large and 494 small when the drift starts; -31.7, -63.5 and -14.4 units at the top level at P = 32, small and large; wander 58.2 units rms large (64QAM, 22.5 dB) and 262.7 small (32QAM, 19.4 dB) | `make regress` (`freq_drift_*`, `freq_wander_*`, `top_loops_converge_*`) | large yes, small no during the drift transient |
-| BER after lock | 1e-2 | QPSK 1.85e-3 large and 1.88e-3 small, 16QAM 5.93e-3, 64QAM 9.91e-3 large and 1.17e-2 at P = 32, 32QAM 3.2e-2 and above | `make acquisition`, `make regress` | no, 32QAM and P = 32 64QAM |
+| BER after lock | 1e-2 | QPSK 1.82e-3 large and 1.91e-3 small, 16QAM 5.93e-3, 64QAM 9.91e-3 large and 1.17e-2 at P = 32, 32QAM 3.2e-2 and above | `make acquisition`, `make regress` | no, 32QAM and P = 32 64QAM |
 | Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
 | Coverage of the CI tier | 90% of lines and branches, every cover point | 99.5% of 2,523 lines, 98.9% of 1,093 branches, 124 of 124 cover points | `make test` | yes |
@@ -178,7 +178,6 @@ or `make regress` and fail neither. Each is measured in
 - A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review, not fixed).
 - The last complete `make regress` ran on the tree before the equalizer rescale change, the control-model step-write fix and the new latency count, so only the tests that these touch were rerun on the present tree, and the figures of the formats, taps and loops tables come from the earlier runs that `doc/verification.rst` names.
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the two tap rows drift apart by 0.008 to 0.025 rad per 131,072 symbols (limit 0.1 per interval), because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
-- One small-build draw in eight at +/-2.5 GHz has an NCO jitter of 0.013 sample rms against at most 0.0089 before the frequency change, with no timing setting changed and no cause looked into.
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
 - No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 70% of the budget, and its 39 min on 8 cores beside a regression is over the half hour aimed at, because coverage adds about 60% to the builds and runs of the tier.
 - The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, and the equalizer's rescale at `TAG_PRE` was not timed again, because the whole run takes about an hour of a loaded machine.
