@@ -698,14 +698,19 @@ double msl_channel_cd_delay(int p, double delay, double cd_old_ps_nm, double cd_
 }
 
 void msl_channel_cd_bank(int p, double cd_ps_nm, double wavelength_nm, double delay, uint32_t *coef) {
+  msl_channel_cd_bank_band(p, cd_ps_nm, wavelength_nm, delay, 2.5e9, coef);
+}
+
+void msl_channel_cd_bank_band(int p, double cd_ps_nm, double wavelength_nm, double delay, double margin_hz,
+                              uint32_t *coef) {
   int n = 4 * p, k;
   double fs = 2.0 * p * 480.0e6;
-  double f_pass = 1.1 * (p * 480.0e6) / 2.0 + 2.5e9;
+  double f_pass = 1.1 * (p * 480.0e6) / 2.0 + margin_hz;
   double theta = msl_channel_cd_theta(p, cd_ps_nm, wavelength_nm);
   for (k = 0; k < n; k++) {
     double nu = (k < n / 2) ? (double)k / n : (double)k / n - 1.0;
     int re = 0, im = 0;
-    if (fabs(nu * fs) <= f_pass) {
+    if (margin_hz < 0.0 || fabs(nu * fs) <= f_pass) {
       double phase = theta * nu * nu - 2.0 * M_PI * nu * delay;
       re = (int)floor(16384.0 * cos(phase) + 0.5);
       im = (int)floor(16384.0 * sin(phase) + 0.5);

@@ -126,6 +126,11 @@ void msl_channel_pack_labels(const msl_channel_cfg_t *cfg, uint32_t *reg_stg_cfg
    the upper half), delayed by delay samples (S/2 centres the impulse response) */
 void msl_channel_cd_bank(int p, double cd_ps_nm, double wavelength_nm, double delay, uint32_t *coef);
 
+/* The same bank with its passband edge margin_hz above the signal edge (2.5 GHz in
+   msl_channel_cd_bank, the carrier offset range), or with every bin passed when margin_hz < 0 */
+void msl_channel_cd_bank_band(int p, double cd_ps_nm, double wavelength_nm, double delay, double margin_hz,
+                              uint32_t *coef);
+
 /* Phase curvature theta of a dispersion, and the delay a new bank needs to keep the group
    delay at a carrier offset */
 double msl_channel_cd_theta(int p, double cd_ps_nm, double wavelength_nm);

@@ -494,6 +494,7 @@ typedef struct msl_equalizer_float msl_equalizer_float_t;
 msl_equalizer_float_t *msl_equalizer_float_create(int p);
 void msl_equalizer_float_destroy(msl_equalizer_float_t *model);
 void msl_equalizer_float_set_err_latency(msl_equalizer_float_t *model, int cycles);
+int msl_equalizer_float_set_taps(msl_equalizer_float_t *model, int taps);
 void msl_equalizer_float_step(msl_equalizer_float_t *model, const msl_equalizer_fin_t *in,
                               msl_equalizer_fout_t *out);
 void msl_equalizer_float_peek(const msl_equalizer_float_t *model, int rst_n, msl_equalizer_fout_t *out);

@@ -86,6 +86,16 @@ void msl_equalizer_float_destroy(msl_equalizer_float_t *m) { free(m); }
 
 void msl_equalizer_float_set_err_latency(msl_equalizer_float_t *m, int cycles) { m->err_latency = cycles; }
 
+/* Tap count other than the build's, for experiments. Only T = 3 mod 4 keeps the centre tap on an
+   even sample, so the start taps pass symbol centres. Returns -1 for any other count. */
+int msl_equalizer_float_set_taps(msl_equalizer_float_t *m, int taps) {
+  if (taps < 3 || taps > MSL_TAPS_MAX || taps % 4 != 3) return -1;
+  m->taps = taps;
+  memset(m->hist, 0, sizeof(m->hist));
+  feq_start(m);
+  return 0;
+}
+
 void msl_equalizer_float_tap(const msl_equalizer_float_t *m, int fir, int tap, double *re, double *im) {
   *re = m->tap[fir & 3][tap][0];
   *im = m->tap[fir & 3][tap][1];

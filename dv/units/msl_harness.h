@@ -28,12 +28,13 @@ typedef struct {
   uint32_t frq_ki;
   uint32_t dwell[9];
   uint32_t timeout[9];
+  double cd_margin_hz;
 } msl_harness_settings_t;
 
 #define MSL_HARNESS_SETTINGS                                                  \
   {                                                                           \
     0, 7, 9, 8, 6, 1, 3, {0, 4, 0, 4000, 1000, 1000, 0, 0, 0},                \
-        {0, 2000, 0, 8000, 4000, 4000, 0, 200, 0}                             \
+        {0, 2000, 0, 8000, 4000, 4000, 0, 200, 0}, 2.5e9                      \
   }
 
 /* Register access of one harness */
@@ -120,8 +121,8 @@ static inline void msl_harness_program(const msl_harness_bus_t *bus, const msl_h
   int blocks = start->geom->blocks_per_sf, k;
 
   /* Bank 0 compensates the channel dispersion */
-  msl_channel_cd_bank(start->p, msl_harness_span_dispersion(start->p, start->cd_span), 1550.0,
-                      start->geom->s / 2.0, coef);
+  msl_channel_cd_bank_band(start->p, msl_harness_span_dispersion(start->p, start->cd_span), 1550.0,
+                           start->geom->s / 2.0, settings->cd_margin_hz, coef);
   bus->write(bus->bench, MSL_CD_ADDR, 0);
   for (k = 0; k < start->geom->nfft; k++) bus->write(bus->bench, MSL_CD_DATA, coef[k]);
 

@@ -72,6 +72,9 @@ static int track_kp = 2;
 
 static uint32_t timing_kp(int p) { return msl_harness_timing_kp(p, cold_kp); }
 
+/* Tap count of the equalizer twin, the build's own when zero */
+static int twin_taps = 0;
+
 /* Twins and genies that stand in for units of the chain */
 typedef struct {
   int p;
@@ -489,6 +492,8 @@ static void ideal_hook(void *context, int routed, msl_rx_ports_t *ports) {
   else ideal_outputs(d, ports->now);
 }
 
+static void ideal_destroy(pen_ideal_t *d);
+
 static pen_ideal_t *ideal_create(int p, int fmt, unsigned ideal, double cfo_hz) {
   pen_ideal_t *d = (pen_ideal_t *)calloc(1, sizeof(*d));
   msl_geom_t geom;
@@ -505,6 +510,14 @@ static pen_ideal_t *ideal_create(int p, int fmt, unsigned ideal, double cfo_hz) 
   if (ideal & PEN_EQUALIZER) {
     d->equalizer = msl_equalizer_float_create(p);
     if (d->equalizer) msl_equalizer_float_set_err_latency(d->equalizer, d->err_latency);
+    if (d->equalizer && twin_taps && msl_equalizer_float_set_taps(d->equalizer, twin_taps) != 0) {
+      msl_equalizer_float_destroy(d->equalizer);
+      d->equalizer = NULL;
+    }
+    if (!d->equalizer) {
+      ideal_destroy(d);
+      return NULL;
+    }
   }
   if (ideal & PEN_FREQ_TWIN) {
     d->freq = msl_freq_float_create(p);
@@ -911,6 +924,10 @@ static int pen_run(const pen_case_t *tc) {
   }
   printf("curve P=%d format=%s channel=%s ideal=%s: cold start at Es/N0 %.2f dB\n", tc->p,
          format_name[tc->fmt], tc->channel, ideal, tc->acquire_esn0);
+  if (twin_taps) printf("  equalizer twin with %d taps\n", twin_taps);
+  if (settings.cd_margin_hz < 0.0) printf("  dispersion bank passes every bin\n");
+  else if (settings.cd_margin_hz != 2.5e9)
+    printf("  dispersion bank passband %.2f GHz beyond the signal edge\n", settings.cd_margin_hz / 1e9);
   b->rst_n = 0;
   run_cycles(b, PEN_RESET_CYCLES);
   b->rst_n = 1;
@@ -1064,6 +1081,8 @@ static int pen_override(pen_case_t *tc, const char *text) {
   else if (!strcmp(name, "window")) tc->window_code = (int)number;
   else if (!strcmp(name, "adc_gain")) tc->adc_gain = number;
   else if (!strcmp(name, "mu_dd")) settings.mu_dd = (uint32_t)number;
+  else if (!strcmp(name, "taps")) twin_taps = (int)number;
+  else if (!strcmp(name, "cd_margin")) settings.cd_margin_hz = number * 1e9;
   else if (!strcmp(name, "kp")) cold_kp = (int)number;
   else if (!strcmp(name, "track_kp")) track_kp = (int)number;
   else if (!strcmp(name, "ki")) settings.tim_ki = (uint32_t)number;
@@ -1103,6 +1122,10 @@ int main(int argc, char **argv) {
   }
   if (tc.p == 64 && tc.fmt == MSL_FMT_QAM64) {
     printf("TEST FAILED: the small build has no 64QAM\n");
+    return 2;
+  }
+  if (twin_taps && !(tc.ideal & PEN_EQUALIZER)) {
+    printf("TEST FAILED: taps sets the equalizer twin, so ideal must hold equalizer\n");
     return 2;
   }
   if (tc.acquire_esn0 == 0.0) tc.acquire_esn0 = tc.esn0[0];
