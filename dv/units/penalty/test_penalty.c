@@ -572,6 +572,8 @@ typedef struct {
   long long turned_errors;
   long long sub_errors;
   double axis_turn;
+  double input_power;
+  long long input_samples;
   int label_of_point[64];
   int point_of_label[64];
   int point_re[64];
@@ -625,6 +627,14 @@ static int decide_label(const pen_bench_t *b, int re, int im) {
 static void record_frame(pen_bench_t *b) {
   const msl_rx_probe_t *probe = msl_rx_probe(b->model);
   int tag = probe->frame.frm_tag, bidx, k;
+
+  /* Sum the power of the equalizer input */
+  if (b->counting && ((probe->cdc.cdc_tag >> MSL_TAG_VALID) & 1)) {
+    for (k = 0; k < 4 * b->p; k++)
+      b->input_power += (double)probe->cdc.cdc_x[k] * probe->cdc.cdc_x[k] +
+                        (double)probe->cdc.cdc_y[k] * probe->cdc.cdc_y[k];
+    b->input_samples += 4 * b->p;
+  }
   if (!((tag >> MSL_TAG_VALID) & 1)) return;
   bidx = (tag >> MSL_TAG_BIDX_LSB) & ((1 << MSL_W_BIDX) - 1);
   if ((probe->equalizer.eq_tag >> MSL_TAG_VALID) & 1) {
@@ -958,6 +968,8 @@ static int pen_run(const pen_case_t *tc) {
     memset(b->fit_count, 0, sizeof(b->fit_count));
     b->slip_blocks = b->slip_errors = b->turned_errors = b->sub_errors = 0;
     b->axis_turn = 0.0;
+    b->input_power = 0.0;
+    b->input_samples = 0;
     b->counting = 1;
     while (superframes < tc->max_superframes &&
            (superframes < tc->min_superframes || b->errors < tc->target_errors)) {
@@ -979,7 +991,7 @@ static int pen_run(const pen_case_t *tc) {
     printf("point P=%d format=%s channel=%s ideal=%s esn0=%.2f bits=%lld errors=%lld "
            "ideal_demap_errors=%lld superframes=%lld losses=%lld mer_eq=%.2f mer_frame=%.2f "
            "gain_eq=%.4f gain_frame=%.4f phase_rms=%.2f slip_blocks=%lld/%lld slip_errors=%lld "
-           "turned_errors=%lld sub_errors=%lld axis_turn=%.1f\n",
+           "turned_errors=%lld sub_errors=%lld axis_turn=%.1f eq_input_power=%.0f\n",
            tc->p, format_name[tc->fmt], tc->channel, ideal, tc->esn0[k], b->bits, b->errors,
            b->ideal_errors, superframes, losses,
            b->fit_error[0] > 0 ? 10 * log10(b->fit_signal[0] / b->fit_error[0]) : 99.0,
@@ -988,7 +1000,8 @@ static int pen_run(const pen_case_t *tc) {
            b->fit_count[1] ? b->fit_gain[1] / b->fit_count[1] : 0.0,
            b->fit_count[1] ? sqrt(b->fit_phase[1] / b->fit_count[1]) * 180.0 / M_PI : 0.0, b->slip_blocks,
            b->fit_count[1], b->slip_errors, b->turned_errors, b->sub_errors,
-           b->fit_count[0] ? b->axis_turn / b->fit_count[0] * 180.0 / M_PI : 0.0);
+           b->fit_count[0] ? b->axis_turn / b->fit_count[0] * 180.0 / M_PI : 0.0,
+           b->input_samples ? b->input_power / b->input_samples : 0.0);
     if (b->bits == 0) fails++;
   }
   printf("  %.1f s of model time, %d APB errors\n", (double)(clock() - begin) / CLOCKS_PER_SEC,
