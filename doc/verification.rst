@@ -3169,12 +3169,9 @@ about 1.5%. The small build's decision-directed step (6, 7 or 8) changed the
 errors by less than 5%, and 100 kHz of phase noise in place of 200 kHz gave
 5.70 against 5.79 degrees. With 8 superframes per point the frequency unit
 costs +0.24 dB (large) and -0.22 dB (small) against the genie, within the
-spread of the runs. The small build has an equalizer-output MER about 0.8 dB
-below the large build's on AWGN at 35 dB (28.4 against 29.3 dB, and 28.7
-against 29.5 dB with every stage replaced by its twin), which QPSK and 16QAM
-show too. No single floating-point stage, ADC gain, timing gain or common
-delay removed it, and the 11 against 15 taps and the per-block update have
-not been isolated.
+spread of the runs. The small build has an equalizer-output MER 0.9 to 1.8
+dB below the large build's on AWGN at 35 dB, which comes from its 11 taps
+(see Equalizer MER of the two builds below).
 
 The 32QAM points above 1e-2 stop at 2 superframes, and with so few the
 penalty moves by more than 1 dB between draws, because the errors follow the
@@ -3199,6 +3196,196 @@ superframes (harness runs with ``acquire=25 min=8 max=8`` at 22 to 18 dB).
    * - frequency genie and two passes (``cprdd2``)
      - 1.03
      - 1.74
+
+Equalizer MER of the two builds
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+On AWGN at 35 dB the small build's equalizer output has an MER 0.9 to 1.8 dB
+below the large build's, depending on the channel draw, and QPSK and 16QAM
+show the same. The cause is the tap count of the specification, 11 taps in
+the small build against 15 in the large build. The equalizer twin with 15
+taps gives the small build the large build's MER, and with 11 taps it gives
+the large build the small build's MER. The dispersion bank passband, the
+decision-directed step and the timing gain leave both builds where they are.
+No register setting removes the deficit. Closing it needs 15 taps in the
+small build (``EQ_TAPS``), which is a change of the specification and of the
+RTL, and it was not made.
+
+The figures come from the penalty harness. You build it with ``make
+penalty`` (or with the gcc line of ``PENALTY_BUILD``) and run one curve as
+``$(BUILD_DIR)/penalty/penalty P setting=value ...``, with P = 128 or 64.
+Each run below has ``format=2 esn0=35`` and the settings in the table. It
+starts cold at 35 dB, settles for 8 superframes and scores 16. It prints
+``mer_eq``, the MER of the equalizer output after one least-squares complex
+gain per sub-block, and ``eq_input_power``, the mean power of a complex
+sample at the equalizer input in LSBs squared. Two harness settings exist
+for these experiments only. ``taps=T`` gives the equalizer twin T taps (T =
+7, 11 or 15, and ``ideal`` must hold ``equalizer``). ``cd_margin=F`` places
+the edge of the dispersion bank passband F GHz beyond the signal edge
+instead of 2.5 GHz, and a negative F passes every bin.
+
+.. list-table:: Equalizer-output MER in dB, 32QAM on ``awgn`` at Es/N0 35 dB
+   :header-rows: 1
+
+   * - Experiment
+     - Settings
+     - Large
+     - Small
+   * - As is
+     - none
+     - 30.03
+     - 28.42
+   * - Other channel draws
+     - ``seed=1``, ``seed=2``, ``seed=3``
+     - 30.28, 29.34, 30.27
+     - 28.48, 28.47, 28.46
+   * - Every stage by its twin
+     - ``ideal=all``
+     - 30.41
+     - 28.71
+   * - Equalizer twin with the build's own taps
+     - ``ideal=equalizer``
+     - 30.03
+     - 28.42
+   * - Equalizer twin with the other build's taps
+     - ``ideal=equalizer taps=11`` (large), ``taps=15`` (small)
+     - 28.35
+     - 30.15
+   * - The same on draws 2 and 3
+     - as above with ``seed=2``, ``seed=3``
+     - 27.81, 28.47
+     - 30.23, 30.25
+   * - Every stage by its twin, other build's taps
+     - ``ideal=all taps=11`` (large), ``taps=15`` (small)
+     - 28.60
+     - 30.59
+   * - Equalizer twin with 7 taps
+     - ``ideal=equalizer taps=7``
+     - 26.09
+     - 26.13
+   * - Bank passband ending at the signal edge
+     - ``cd_margin=0``
+     - 30.06
+     - 28.43
+   * - Bank passing every bin
+     - ``cd_margin=-1``
+     - 29.94
+     - 28.36
+   * - Decision-directed step code 7, 9 and 10 (8 by default)
+     - ``mu_dd=7``, ``mu_dd=9``, ``mu_dd=10``
+     - 29.92, 30.06, 30.06
+     - 28.38, 28.42, 28.42
+   * - Decision-directed step code 6 and 5
+     - ``mu_dd=6``, ``mu_dd=5``
+     - 29.39, 21.44
+     - 28.18, 21.95
+   * - Timing tracking gain 1 and 0 (2 by default)
+     - ``track_kp=1``, ``track_kp=0``
+     - 30.03, 30.03
+     - 28.42, 28.39
+   * - 40 superframes of settling
+     - ``settle=40``
+     - 29.95
+     - 28.51
+   * - 192,000 more cycles of settling
+     - ``settle=3000`` (large), ``settle=1500`` (small)
+     - 31.94
+     - 30.32
+   * - The same, equalizer twin with 15 taps
+     - ``settle=1500 ideal=equalizer taps=15``
+     - not run
+     - 31.98
+   * - The same, bank passband ending at the signal edge
+     - ``settle=1500 cd_margin=0``
+     - not run
+     - 30.28
+   * - Es/N0 60 dB
+     - ``esn0=60`` in place of 35
+     - 31.68
+     - 29.52
+   * - Es/N0 60 dB, equalizer twin with 15 taps
+     - ``esn0=60 ideal=equalizer taps=15``
+     - not run
+     - 31.91
+
+QPSK (``format=0 ideal=equalizer``) gives 29.95 dB in the large build and
+27.95 dB in the small build, and 28.25 dB and 29.57 dB with the taps
+exchanged. 16QAM (``format=1``) gives 29.50 dB and 28.26 dB, and 27.95 dB
+and 29.99 dB with the taps exchanged.
+
+Both builds see the same signal per symbol. The channel generator makes
+root-raised-cosine pulses with a roll-off of 0.1 at two samples per symbol
+and sets the noise per sample from Es/N0, so the roll-off and the noise
+density at the T/2-spaced taps do not depend on the symbol rate. The one
+difference before the equalizer is the bank passband, which ends 2.5 GHz
+beyond the signal edge to cover the carrier offset range. That is 0.295 of
+the sample rate in the large build and 0.316 in the small build. The
+dispersion span does not enter on this channel, because the 15-tap twin in
+the small build matches the large build with the small build's own bank.
+
+The script ``dv/units/penalty/eq_floor.py`` (run as ``python3
+dv/units/penalty/eq_floor.py``) gives the theory for one output on this
+signal. It computes the Wiener bound of a T/2-spaced filter, the LMS
+misadjustment at step code 8, and a block-LMS model of the update that
+starts from the centre spike and sums G = 16 symbols with known decisions
+per update.
+
+.. list-table:: Estimated equalizer MER in dB for 32QAM at Es/N0 35 dB, ``eq_floor.py``
+   :header-rows: 1
+
+   * - Estimate
+     - 11 taps
+     - 15 taps
+   * - Wiener bound, large-build noise band
+     - 33.89
+     - 34.72
+   * - Wiener bound, small-build noise band
+     - 33.20
+     - 34.60
+   * - Block LMS after 12,000 updates
+     - 29.00
+     - 31.15
+   * - Block LMS after 192,000 updates
+     - 31.12
+     - 33.47
+   * - Excess error of the misadjustment
+     - 0.006
+     - 0.008
+
+The misadjustment is mu tr(R) / 2. Step code 8 is mu = 2^-26 for taps in
+units of 1.0, errors in symbol LSBs and samples in sample LSBs. An output has
+2T taps, and ``eq_input_power`` is 8,205 in the large build and 8,173 in
+the small build (as-is runs), so the misadjustment is 1.3e-3 with 11 taps
+and 1.8e-3 with 15 taps. The gradient noise therefore costs less than 0.01 dB
+in either build, and it favours the small build. Both builds sum the same 16
+symbols per update and make one update per cycle, so one update has the same
+gradient noise in both. The small build updates once per 64 symbols instead
+of 128, which halves its tracking rate per symbol but leaves the steady state
+on a static channel unchanged. The step sweep agrees, because codes 7 to 10
+give the same MER and code 6 and below are worse, as the update loop of 53
+cycles (large) and 54 cycles (small) limits the step.
+
+The chain sits about 4.7 dB below the Wiener bound because the
+decision-directed update has not converged when scoring starts, 11,500 to
+12,000 cycles after reset. The band edges of a T/2-spaced input carry little
+power, so their tap modes settle with time constants of tens of thousands of
+updates at code 8. The LMS model shows a similar floor, and the chain gains
+1.9 dB in 192,000 more cycles. With the taps short of convergence the tap
+count costs 2.1 dB in the model and 1.7 dB in the chain, against 0.8 dB
+(large-build noise band) to 1.4 dB (small-build noise band) at the Wiener
+bound. After the long run the small build is still 1.6 dB below the large
+build, 15 taps close the gap (31.98 against 31.94 dB), and the narrower bank
+passband gains nothing (30.28 dB). At full convergence the bound leaves 1.5
+dB between the builds with their own passbands, 0.7 dB of it from the wider
+small-build passband.
+
+Taken as Gaussian noise added to the channel's, a floor of MER M costs 10
+log10(1 + 10^((E - M) / 10)) dB of Es/N0 at an operating point E. At the
+Es/N0 of the theoretical 32QAM BER of 1e-3 (20.06 dB in
+``dv/units/model_rx/ber_theory.py``) the as-is floors cost 0.59 dB in the
+small build and 0.42 dB in the large build, so the tap count accounts for
+about 0.17 dB of the small build's 32QAM penalty there. For 16QAM the
+difference is 0.07 dB and for QPSK 0.02 dB.
 
 Acquisition
 -----------

@@ -173,7 +173,7 @@ or `make regress` and fail neither. Each is measured in
 - `top_reconfig_half_plus_p32` and `top_reconfig_half_minus_p32` never lock, because 2.5 GHz at P = 32 is 0.163 turn per symbol, beyond the 0.125 that the frequency unit resolves (`top_reconfig_half_edge_*_p32` run at the P = 32 edge of 1.25 GHz).
 - `model_rx_accuracy` puts small-build 32QAM 0.69 dB from its twin, because both chains level off just under 1e-2 and the crossing moves with small changes.
 - Large-build 64QAM is 0.38 dB from its twin in the whole chain with the default channel draw (0.03 dB with another), because both curves are flat near 1e-2 (`make accuracy`).
-- The small build's equalizer output has an MER about 0.8 dB below the large build's on AWGN at 35 dB, with every stage replaced by its twin too, and the cause (11 against 15 taps or the block-LMS averaging) is not isolated.
+- The small build's equalizer output has an MER 0.9 to 1.8 dB below the large build's on AWGN at 35 dB, because the specification gives it 11 taps against 15. The equalizer twin with 15 taps gives it the large build's MER, and no register setting closes the gap, which costs about 0.17 dB of 32QAM Es/N0 at BER 1e-3 (penalty harness with `taps=`, in "Equalizer MER of the two builds" of `doc/verification.rst`).
 - When a drift of 1e12 Hz/s starts, or at a relock under it, the small build's frequency lag peaks near 494 units for about 36 updates before it settles to zero, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
 - A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review, not fixed).
 - The last complete `make regress` ran on the tree before the equalizer rescale change, the control-model step-write fix and the new latency count, so only the tests that these touch were rerun on the present tree, and the figures of the formats, taps and loops tables come from the earlier runs that `doc/verification.rst` names.
