@@ -1,4 +1,4 @@
-# Per-module synthesis onto ASAP7
+# Module synthesis onto ASAP7
 
 set top $::env(MSL_TOP)
 set out $::env(MSL_OUT)
@@ -6,55 +6,109 @@ set lib_dir $::env(MSL_LIB_DIR)
 set std_libs [lsort [glob $lib_dir/asap7sc7p5t_*.lib]]
 set seq_lib [glob $lib_dir/asap7sc7p5t_SEQ_*.lib]
 set macro_libs [lsort [glob $lib_dir/fake*.lib]]
-set period_ps $::env(MSL_PERIOD_PS)
-set mode $::env(MSL_MODE)
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set variants [expr {[info exists ::env(MSL_VARIANTS)] ? $::env(MSL_VARIANTS) : $top}]
+
+# Inputs that a parent ties to a constant, which the lane is synthesized with
+set tied_ports {msl_fft_bfly {tw_re tw_im}}
 
 # Read the module with its lanes and the macros as black boxes
 foreach lib $macro_libs { yosys read_liberty -lib $lib }
 set slang_args [list -f $::env(MSL_FLIST) -D MSL_ASAP7_MACROS --top $top]
 foreach param $::env(MSL_PARAMS) { lappend slang_args -G $param }
-set boxes {}
 foreach box $::env(MSL_BOXES) {
-  if {$box ne $top} {
-    lappend slang_args --blackboxed-module $box
-    lappend boxes t:$box
-  }
+  if {$box ne $top} { lappend slang_args --blackboxed-module $box }
 }
-foreach extra $::env(MSL_EXTRA) { lappend slang_args $extra }
-if {$mode eq "batch"} { lappend slang_args --keep-hierarchy }
 yosys read_slang {*}$slang_args
 yosys hierarchy -top $top
 
-# List the lane instances with their parameters and tied inputs
-yosys select -set lanes {*}$boxes t:fake*
-yosys tee -q -o $out.children dump @lanes
-if {$mode eq "list"} {
-  yosys tee -q -o $out.ports dump $top/x:*
-  exit 0
+# Name every lane instance after its type, parameters and tied inputs, so
+# that each unique lane is synthesized once and its timing model found by name
+proc verilog_const {value} {
+  if {[regexp {^(\d+)'([01xz]+)$} $value -> width bits]} { return "$width'b$bits" }
+  return $value
 }
-yosys select -clear
-yosys tee -q -o $out.rtl.stat stat -json
 
-# Propagate tied inputs through each wrapper and count what is left to multiply
-if {$mode eq "batch"} {
-  foreach wrapper $::env(MSL_BATCH) { yosys setattr -mod -set keep_hierarchy 1 $wrapper\$* }
-  yosys proc
-  yosys flatten
-  yosys opt -full
-  yosys wreduce
-  yosys opt_clean
-  yosys tee -q -o $out.const.stat stat -json
+proc read_lanes {path tied_ports} {
+  set lanes {}
+  set cell ""
+  set handle [open $path r]
+  foreach line [split [read $handle] "\n"] {
+    set words [regexp -all -inline {\S+} $line]
+    switch -- [lindex $words 0] {
+      cell {
+        set type [string trimleft [lindex $words 1] \\]
+        set cell [string trimleft [lindex $words 2] \\]
+        set params {}
+        set ties {}
+      }
+      parameter {
+        if {$cell ne ""} {
+          lappend params "[string trimleft [lindex $words end-1] \\]=[verilog_const [lindex $words end]]"
+        }
+      }
+      connect {
+        set port [string trimleft [lindex $words 1] \\]
+        if {$cell ne "" && [dict exists $tied_ports $type]
+            && $port in [dict get $tied_ports $type]
+            && [regexp {^\d+'[01]+$} [lindex $words 2]]} {
+          lappend ties "$port=[verilog_const [lindex $words 2]]"
+        }
+      }
+      end {
+        if {$cell ne ""} {
+          if {[dict exists $tied_ports $type]
+              && [llength $ties] != [llength [dict get $tied_ports $type]]} {
+            set ties {}
+          }
+          set key "$type [join $params ,] [join [lsort $ties] ,]"
+          set name "${type}_[format %08x [zlib crc32 $key]]"
+          lappend lanes [list $cell $name $type $params $ties]
+        }
+        set cell ""
+      }
+    }
+  }
+  close $handle
+  return $lanes
 }
+
+yosys tee -q -o $out.lanes.il dump t:msl_*
+set lanes [read_lanes $out.lanes.il $tied_ports]
+set handle [open $out.lanes w]
+foreach lane $lanes {
+  lassign $lane cell name type params ties
+  puts $handle "$name $type [expr {$params eq {} ? "-" : [join $params ,]}] [expr {$ties eq {} ? "-" : [join $ties ,]}]"
+}
+close $handle
+
+# Copy the module once per variant and tie the inputs of each copy
+set names {}
+set booth -booth
+foreach variant [split $variants ";"] {
+  set name [lindex $variant 0]
+  lappend names $name
+  if {$name eq $top} continue
+  yosys copy $top $name
+  foreach tie [lrange $variant 1 end] {
+    lassign [split $tie =] port value
+    yosys delete -input $name/w:$port
+    yosys cd $name
+    yosys connect -set $port $value
+    yosys cd ..
+    set booth ""
+  }
+}
+if {$top ni $names} { yosys delete $top }
 
 # Map to cells, general multipliers as Booth arrays
 # Constant products stay plain shifted adds, because Booth recoding of a
 # constant operand gave deeper trees than the adds alone
-if {$mode eq "batch"} {
-  yosys synth -top $top -noabc
-} else {
-  yosys synth -top $top -flatten -booth -noabc
-}
+# Clear the top mark that every copy inherits and start past the hierarchy
+# step of synth, which would keep only one variant
+yosys setattr -mod -unset top
+yosys hierarchy -check
+yosys synth -flatten {*}$booth -noabc -run coarse:
 yosys opt_clean
 set dont_use_args {}
 foreach cell $dont_use { lappend dont_use_args -dont_use $cell }
@@ -70,16 +124,26 @@ set constr [open $out.abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 4.0"
 close $constr
-yosys abc -D $period_ps -constr $out.abc.constr {*}$abc_libs {*}$dont_use_args
+yosys abc -D $::env(MSL_PERIOD_PS) -constr $out.abc.constr {*}$abc_libs {*}$dont_use_args
 yosys opt_clean
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys setundef -zero
-yosys splitnets -ports
 yosys opt_clean
+
+# Give each lane instance its unique name and drop its parameters, which the
+# timer would not accept on a cell
+set escape {[ \\[ ] \\] * \\* ? \\?}
+foreach lane $lanes {
+  lassign $lane cell name type params
+  foreach module $names {
+    set instance "$module/[string map $escape $cell]"
+    foreach param $params { yosys setparam -unset [lindex [split $param =] 0] $instance }
+    yosys chtype -set $name $instance
+  }
+}
 
 # Report and write the netlist
 set stat_libs {}
-foreach lib [concat $std_libs $macro_libs] { lappend stat_libs -liberty $lib }
+foreach lib $std_libs { lappend stat_libs -liberty $lib }
 yosys tee -q -o $out.stat stat -json {*}$stat_libs
 yosys write_verilog -noattr -noexpr -nohex -nodec $out.v
-yosys tee -q -o $out.boxes.il dump =A:blackbox
