@@ -14,9 +14,9 @@ import time
 
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(REPO, "syn"))
-import run_synth  # noqa: E402
+import synth  # noqa: E402
 
-CELLS = os.path.join(run_synth.PLATFORM, "verilog", "stdcell")
+CELLS = os.path.join(synth.PLATFORM, "verilog", "stdcell")
 COMBINATIONAL = [
     "asap7sc7p5t_AO_RVT_TT_201020.v",
     "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
@@ -78,15 +78,15 @@ def limits(gigabytes, seconds=None):
 def synthesize(unit, out, lib_dir, seconds, gigabytes):
     netlist = os.path.join(out, f"msl_{unit}.v")
     env = dict(os.environ, TMPDIR="/tmp", MSL_FLIST="rtl/msl_p32.f", MSL_TOP=f"msl_{unit}",
-               MSL_PARAMS="", MSL_BOXES="", MSL_EXTRA="", MSL_OUT=netlist[:-2],
-               MSL_LIB_DIR=lib_dir, MSL_PERIOD_PS=str(run_synth.PERIOD_PS), MSL_MODE="flat")
+               MSL_PARAMS="", MSL_BOXES="", MSL_OUT=netlist[:-2],
+               MSL_LIB_DIR=lib_dir, MSL_PERIOD_PS=str(synth.PERIOD_PS))
     started = time.time()
     before = resource.getrusage(resource.RUSAGE_CHILDREN)
     if os.path.exists(netlist):
         os.remove(netlist)
 
     # Cut the run at the processor limit, and at twice that in wall time on a loaded machine
-    rc = run(["yosys", "-q", "-l", netlist[:-2] + ".log", "-c", "syn/gate.tcl"],
+    rc = run(["yosys", "-q", "-l", netlist[:-2] + ".log", "-c", "syn/synth.tcl"],
              netlist[:-2] + ".out", env=env, timeout=2 * seconds,
              limit=limits(gigabytes, seconds))
     after = resource.getrusage(resource.RUSAGE_CHILDREN)
@@ -311,7 +311,7 @@ def main():
 
     out = os.path.abspath(args.out)
     lib_dir = os.path.join(out, "lib")
-    run_synth.prepare_libs(lib_dir)
+    synth.prepare_libs(lib_dir)
     verdicts = []
     netlists = {}
     for unit in dict.fromkeys(args.units + args.top):
