@@ -148,10 +148,13 @@ acquisition:
 	echo; grep -E '^(INTERP|pass|FAIL)' $(BUILD_DIR)/acquisition/interp.log || interp_rc=1; \
 	[ $$interp_rc -eq 0 ] && exit $$rc || exit 1
 
-# Synthesize each unique module of the shipped builds on ASAP7 and time it at the slow corner
+# Synthesize each unique module of the shipped builds on ASAP7 and time it at the slow corner,
+# lanes first, each parent with the extracted timing models of its lanes
 SYNTH_JOBS ?= 2
+SYNTH_TOP ?= msl_top
+SYNTH_BUILDS ?= $(BUILDS)
 synth:
-	python3 syn/run_synth.py --out $(BUILD_DIR)/synth --jobs $(SYNTH_JOBS) $(BUILDS)
+	python3 syn/synth.py --out $(BUILD_DIR)/synth --jobs $(SYNTH_JOBS) --top $(SYNTH_TOP) $(SYNTH_BUILDS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -19,14 +19,33 @@ repair_design -pre_placement -buffer_gain 4
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -digits 1 > $out.paths
 report_checks -path_delay min -digits 1 > $out.hold
 report_check_types -max_slew -max_capacitance -violators > $out.drv
+
+# Name a flop of the worst path after the register net on its output or input,
+# because abc leaves most flop outputs with generated names
+proc register_name {pin} {
+  set cell [get_cells -of_objects $pin]
+  if {![string match *DFF* [get_property $cell ref_name]]} { return [get_full_name $pin] }
+  foreach side {output input} {
+    foreach cell_pin [get_pins -of_objects $cell -filter "direction == $side"] {
+      set net [get_nets -quiet -of_objects $cell_pin]
+      if {$net eq "" || [string match {*CLK} [get_full_name $cell_pin]]} continue
+      set name [get_full_name $net]
+      if {![string match {_*} $name]} {
+        return [expr {$side eq "output" ? $name : "$name (D)"}]
+      }
+    }
+  }
+  return [get_full_name $pin]
+}
+
 set path [lindex [find_timing_paths -path_delay max] 0]
 set handle [open $out.slack w]
 if {$path eq ""} {
   puts $handle "none"
 } else {
-  set start [get_full_name [get_property $path startpoint]]
-  set end [get_full_name [get_property $path endpoint]]
-  puts $handle "[format %.1f [get_property $path slack]] $start $end"
+  set start [register_name [get_property $path startpoint]]
+  set end [register_name [get_property $path endpoint]]
+  puts $handle "[format %.1f [get_property $path slack]]\n$start\n$end"
 }
 close $handle
 

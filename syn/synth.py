@@ -111,9 +111,16 @@ class Flow:
             return f"{tool} did not finish within {limit} processor seconds"
         return f"{tool} failed, see {log_path}"
 
+    @staticmethod
+    def clear(out, suffixes):
+        for suffix in suffixes:
+            if os.path.exists(out + suffix):
+                os.remove(out + suffix)
+
     def synthesize(self, build, module, params, variants):
         """Synthesize the variants of one module and list the lanes of each."""
         out = os.path.join(self.out, variants[0][0])
+        self.clear(out, [".v", ".lanes", ".stat"])
         problem = self.run("yosys", ["yosys", "-q", "-l", out + ".yosys.log", "-c", "syn/synth.tcl"], {
             "MSL_FLIST": f"rtl/msl_{build}.f",
             "MSL_TOP": module,
@@ -147,6 +154,7 @@ class Flow:
         """Time one module with the extracted models of its lanes and extract its own."""
         record = self.modules[name]
         out = os.path.join(self.out, name)
+        self.clear(out, [".lib", ".lef", ".slack"])
         lanes = [os.path.join(self.out, lane) for lane in record["lanes"]]
         libs = sorted(glob.glob(os.path.join(self.lib_dir, "*.lib"))) + [lane + ".lib" for lane in lanes]
         problem = self.run("openroad", ["openroad", "-no_init", "-exit", "syn/sta.tcl"], {
@@ -160,11 +168,11 @@ class Flow:
         if problem or re.search(r"^\[?ERROR|^Error", text, re.M) or not os.path.exists(out + ".lib"):
             record["error"] = problem or f"timing failed, see {out}.sta.log"
             return
-        words = open(out + ".slack").read().split()
-        if words[0] == "none":
+        lines = open(out + ".slack").read().splitlines()
+        if lines[0] == "none":
             record["error"] = "no timed path"
         else:
-            record.update(slack=float(words[0]), start=words[1], end=words[2])
+            record.update(slack=float(lines[0]), start=lines[1], end=lines[2])
 
     def execute(self, roots, params):
         """Synthesize from the top down, then time each module once its lanes have models."""
