@@ -153,8 +153,10 @@ acquisition:
 SYNTH_JOBS ?= 2
 SYNTH_TOP ?= msl_top
 SYNTH_BUILDS ?= $(BUILDS)
+SYNTH_FLAGS ?=
 synth:
-	python3 syn/synth.py --out $(BUILD_DIR)/synth --jobs $(SYNTH_JOBS) --top $(SYNTH_TOP) $(SYNTH_BUILDS)
+	python3 syn/synth.py --out $(BUILD_DIR)/synth --jobs $(SYNTH_JOBS) --top $(SYNTH_TOP) $(SYNTH_FLAGS) \
+	  $(SYNTH_BUILDS)
 
 clean:
 	rm -rf $(BUILD_DIR)

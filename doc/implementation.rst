@@ -7,82 +7,86 @@ Synthesis and timing
 ``make synth`` synthesizes both shipped builds with Yosys (slang front end) onto
 the ASAP7 RVT cells and times them at 480 MHz (2.083 ns) with the slow-corner
 libraries. It runs outside CI, takes ``SYNTH_JOBS`` tool runs at a time (2 by
-default), and writes ``build/synth/summary.md`` with the tables below and
-``build/synth/modules.json`` with every figure per module.
+default), and writes ``build/synth/summary.md`` with a table per build and
+``build/synth/modules.json`` with every figure per module. It fails when a
+module has no result or a negative setup slack.
 
 How the figures add up
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The whole design is far too large for one flat run, so the flow works on the
-hierarchy. It elaborates each build from ``msl_top`` and synthesizes every
-unique module (every module and parameter set) once. The units and every
-repeated module (lanes, FFT cores, butterflies, Farrow taps, Gram-Schmidt
-samples, CORDICs, rotators) are black boxes in their parent, so the cell
-count of a module is its own logic only. Small helpers (adder trees, sine
-tables, RAM wrappers, counters, gated registers) are flattened into their
-parent, and so are the FFT stages, which only wire their butterflies. A build total is the sum over its unique modules of the cell count
-times the number of instances in the build. Each tool process is limited
-to 5 GB and to 1,500 processor seconds for synthesis or 900 for timing
-(``--time-limit`` and ``--sta-limit``). The limits count processor time
-rather than wall time, because a loaded machine can stretch the wall time of
-a run many times over. A module whose run does not finish is listed as such
-and left out of the totals.
+hierarchy. ``syn/synth.py`` starts from ``msl_top`` and has ``syn/synth.tcl``
+synthesize every unique module (every module, parameter set and tied twiddle)
+once. The units and every repeated module (lanes, FFT cores, butterflies,
+Farrow taps, Gram-Schmidt samples, CORDICs, rotators) are black boxes in their
+parent, so the cell count of a module is its own logic only. Small helpers
+(adder trees, sine tables, RAM wrappers, counters, gated registers) are
+flattened into their parent, and so are the FFT stages, which only wire their
+butterflies. The synthesis script names every black-box instance after its
+type, its parameters and its tied twiddle (a checksum of them, as in
+``msl_seq_8f125c2e``) and lists the instances, so the driver learns the lanes
+of a module from the run of that module and synthesizes each new name once. A
+build total is the sum over its unique modules of the cell count times the
+number of instances in the build.
 
-Each module is timed on its own in OpenROAD (OpenSTA inside it) with
-registers assumed at its ports (80 ps clock-to-output on the inputs, 60 ps
-setup on the outputs). Before timing, every module is buffered as placement
-would buffer it, without wires (``buffer_ports -inputs`` and
-``repair_design -pre_placement``), because Yosys leaves the high-fanout nets
-unbuffered and an unbuffered net of a few hundred loads can take more than a
-clock period. The cell counts are the Yosys counts before this buffering.
+Timing goes the other way, from the lanes up. ``syn/sta.tcl`` times a module
+in OpenROAD with ``syn/msl.sdc`` and then writes its extracted timing model
+(OpenSTA's ``write_timing_model``) as a Liberty cell, with a pin abstract for
+OpenROAD. A parent is timed after all its lanes and reads their models as
+cells. A path that leaves a register in one module and ends in another is
+therefore timed in the parent with the logic on both sides, and so is a path
+that runs straight through a lane from an input to an output. The APB path
+from ``msl_regs`` through ``msl_seq`` back into ``msl_regs`` is such a path.
+A model holds the setup and hold time of each input, the clock-to-output
+delay of each output and the delay of each path through the lane, as tables
+over the output load. It does not depend on the input and output delays that
+the lane was timed with.
 
-A parent is timed after its lanes. Every lane instance is modelled by the
-setup time that each of its input buses needs and the clock-to-output time of
-each output bus, both taken from the lane's own timing run (the worst over
-its parameter sets). A path that leaves a register in one module and ends in
-another is therefore timed in the parent with the logic on both sides. Only data
-pins are timed, because the resets are not buffered before placement.
+Every module is timed with registers assumed at its ports (80 ps
+clock-to-output on the inputs, 60 ps setup on the outputs). Before timing,
+every module is buffered as placement would buffer it, without wires
+(``buffer_ports -inputs`` and ``repair_design -pre_placement``), because Yosys
+leaves the high-fanout nets unbuffered and an unbuffered net of a few hundred
+loads can take more than a clock period. The cell counts are the Yosys counts
+before this buffering. Only data pins are timed, because the resets are not
+buffered before placement.
 
-The FFT cores and ``msl_top`` hold only the wires between their lanes (two
-tie cells in a core, the two reset synchronizers in ``msl_top``). They are
-timed in OpenSTA alone, without the buffering step, because there is nothing
-to buffer. A core is timed in one run with all its butterflies as lanes,
-because the time of a run grows with the square of the number of ports that
-carry an input delay. ``msl_cdc`` is timed with the models of its two FFT
-cores. The figure for a bus is the worst slack over its bits.
+Each tool process is limited to 5 GB and to 1,500 processor seconds for
+synthesis or 900 for timing (``--synth-limit`` and ``--sta-limit`` of
+``syn/synth.py``). The limits count processor time rather than wall time,
+because a loaded machine can stretch the wall time of a run many times over.
+A module whose run does not finish has no result, and neither has any module
+above it.
 
-To repeat a run after a change, use
-``python3 syn/run_synth.py --reuse large small``. It keeps the netlist and the
-timing of every module whose own file, include files, flattened helpers and
-``syn/synth.tcl`` are older than its netlist and whose lane models are
-unchanged, and a butterfly batch only if its generated wrapper is unchanged.
-``--report-only`` rewrites the tables from ``modules.json``.
-To synthesize and time one unit and its lanes alone, name it with ``--top``,
-for example ``python3 syn/run_synth.py --top msl_freq --out
-build/synth_freq small large``. The unit's ports then take the same input
-and output delays as those of every other module.
+To synthesize and time one unit and its lanes alone, name it in
+``SYNTH_TOP`` and the builds in ``SYNTH_BUILDS``, for example ``make synth
+SYNTH_TOP=msl_ctrl SYNTH_BUILDS=small``. The P = 32 configuration can be
+named as ``p32``. Parameters of the named module are given to
+``syn/synth.py`` with ``-G``, for example ``python3 syn/synth.py --top
+msl_fft_core -G LOG2N=4 p32``. With ``--reuse`` (``make synth
+SYNTH_FLAGS=--reuse``), a run keeps the netlists of an earlier run that are
+newer than every RTL file and ``syn/synth.tcl``, and the timing of every
+module whose netlist, lane models and timing scripts are older than it.
 
 FFT twiddles
 ~~~~~~~~~~~~
 
 ``msl_fft_bfly`` takes its twiddle through ports, so the netlist of the module
-alone carries four general 16x16 multipliers. The flow reads the twiddle that
-each FFT stage ties to each butterfly from the elaborated hierarchy and
-synthesizes the butterfly once per distinct twiddle and shift, 32 to a run.
-A generated wrapper (written under ``build/synth/`` by ``syn/run_synth.py``, not
-committed) drives the twiddle ports with the constant and is flattened, so the
-constant propagates into the products. These constant products are mapped as
+alone carries four general 16x16 multipliers. The synthesis script reads the
+twiddle that each FFT stage ties to each butterfly, and the driver synthesizes
+the butterfly once per distinct twiddle and shift, 32 to a run. The run copies
+the butterfly once per twiddle, removes the twiddle ports of each copy and ties
+them to the constant, so the constant propagates into the products. Each copy
+is mapped as a module of its own. These constant products are mapped as
 shifted adds without Booth recoding, because Booth recoding of a constant
 operand gave deeper trees. On one batch of 32 twiddles the worst slack went
-from -47.8 ps with Booth recoding to 338.9 ps without it. The trivial twiddles W^0 and -j (W^(N/4)) come out with no multiplier.
-Each twiddle product is formed as two 16x8 halves (the signed high byte and
-the unsigned low byte of the twiddle), both registered in the first cycle and
-added in the second, because a whole 16x16 constant product missed the clock
-by up to 230.1 ps.
+from -47.8 ps with Booth recoding to 338.9 ps without it. The trivial twiddles
+W^0 and -j (W^(N/4)) come out with no multiplier. Each twiddle product is
+formed as two 16x8 halves (the signed high byte and the unsigned low byte of
+the twiddle), both registered in the first cycle and added in the second,
+because a whole 16x16 constant product missed the clock by up to 230.1 ps.
 The build totals use the constant-twiddle butterflies. No other multiplier
-coefficient reaches a module port as a constant. The figure of a
-constant-twiddle butterfly depends on which 32 butterflies are synthesized
-with it, by up to about 130 ps.
+coefficient reaches a module port as a constant.
 
 What the figures leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -95,29 +99,100 @@ What the figures leave out
 - Hold checks, which are reported per module but not summarized.
 - Optimization across module boundaries. Logic in a lane that drives an
   output its parent leaves open is kept, and constants reach a lane only
-  through the twiddle wrappers, so the totals are slightly high.
-- Paths that run straight through a lane from an input to an output. The
-  parent's model of a lane has no such arc. Only the control modules have
-  them (listed below), so a path through two of them inside ``msl_ctrl`` is not
-  timed.
-- Paths that the hand-written lane model cannot follow. OpenSTA's extracted
-  models (``write_timing_model``) were tried on four subtrees (the small
-  ``msl_frame``, one small FFT core and the small ``msl_ctrl`` and
-  ``msl_freq``), where the lanes match the figures of the committed flow.
-  On ``msl_ctrl`` the extracted models give 322.9 ps against 358.8 ps,
-  because they time the path from the APB port through ``msl_regs`` and
-  ``msl_seq`` back into ``msl_regs``. That flow has had no end-to-end run and
-  is not in the repository.
+  through the twiddle ports, so the totals are slightly high.
+- Buffering across a lane boundary. Each lane is buffered in its own run,
+  against the driver and load of ``syn/msl.sdc`` at its ports rather than
+  those it sees in its parent.
 - The inside of the macros. The RAM and register-file macros are timed with
-  their liberty models and not synthesized, and their area is given apart
-  from the standard cells.
+  their liberty models and not synthesized, and they are counted apart from
+  the standard cells.
+
+Runs of the present flow
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The present flow was run on single units only, each from an empty build
+folder on a machine at a load of about 20 on 8 cores. Every module of these
+runs was synthesized and timed, and none has a negative slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and build
+     - Command
+     - Modules
+     - Cells, all instances
+     - Worst setup slack (ps)
+     - Wall time (s)
+     - Processor time (s)
+   * - ``msl_ctrl``, small
+     - ``make synth SYNTH_TOP=msl_ctrl SYNTH_BUILDS=small SYNTH_JOBS=3``
+     - 5
+     - 17,314
+     - 87.2 (``msl_ctrl``)
+     - 53
+     - 52
+   * - ``msl_frame``, P = 32
+     - ``make synth SYNTH_TOP=msl_frame SYNTH_BUILDS=p32 SYNTH_JOBS=3``
+     - 3
+     - 197,826
+     - 1,083.3 (``msl_frame``)
+     - 23
+     - 22
+   * - ``msl_fft_core`` of 16 points, P = 32
+     - ``python3 syn/synth.py --top msl_fft_core -G LOG2N=4 --jobs 3 p32``
+     - 9
+     - 42,797
+     - 520.3 (a butterfly)
+     - 49
+     - 45
+   * - ``msl_cdc``, P = 32
+     - ``make synth SYNTH_TOP=msl_cdc SYNTH_BUILDS=p32 SYNTH_JOBS=2``
+     - 135
+     - 4,886,029
+     - 162.1 (``msl_cdc``)
+     - 648
+     - 949
+
+The ``msl_cdc`` run gives the same figures for every module as an earlier
+run of the same tree, which took 946 s of wall time. Its unit and FFT cores were
+synthesized before the last change of ``syn/synth.tcl``, which only gathers
+the parameters that are cleared on lane instances into one command per name.
+The ``msl_ctrl`` run was repeated after that change with the same figures.
+
+The worst path of the small ``msl_ctrl`` is the APB path. It leaves a flop
+of ``msl_regs_apb`` on ``bus_req_wdata``, runs through ``msl_regs`` to
+``reg_cmd_arm_sf`` (26.8 ps) and through ``msl_seq`` to ``seq_refuse_arm``
+(1,240.6 ps), and ends at a flop of ``msl_regs`` that needs 618.7 ps from
+that input, with 87.2 ps of slack. The same path continued through
+``msl_regs`` to ``reg_err`` and back into ``msl_regs_apb`` has 329.3 ps. The
+earlier flow gave ``msl_ctrl`` 358.8 ps, because it timed neither path. A flat
+synthesis of the same unit (``syn/synth.tcl`` with no black boxes, timed with
+``syn/sta.tcl``) has 195.8 ps at its worst path, which lies inside
+``msl_seq``, so the extracted models put the APB path at least 108.6 ps
+lower than the flat netlist does.
+
+Note that one early run of the small ``msl_ctrl``, with an earlier revision of
+the synthesis script, mapped ``msl_regs`` to 11,222 cells instead of 10,899 and
+put the APB path at 137.8 ps. That revision gives 10,899 cells when it is run
+again, and every repeated run of the present script gave the figures of the
+table, so the cause was not found.
 
 Results
 ~~~~~~~
 
-The tables list every module with a result in this run. Cells and area are per
-instance and exclude the lanes. The worst setup slack of a parent includes the
-paths into and out of its lanes. "Not timed" means that the module was
+The tables below come from the earlier flow (``syn/run_synth.py``, since
+removed), which modelled each lane by the setup time of each input bus and
+the clock-to-output time of each output bus from the lane's own timing run.
+That model had no path through a lane, so the APB path from ``msl_regs``
+through ``msl_seq`` back into ``msl_regs`` was not timed. It synthesized
+each module with the same commands as the present flow, but it tied the
+twiddles through generated wrappers and timed each batch of 32 butterflies as
+one netlist, and the figure of a butterfly moved by up to about 130 ps with
+its batch. The present flow has not yet been run on the whole of either build.
+
+The tables list every module with a result in that run. Cells and area are
+per instance and exclude the lanes. The worst setup slack of a parent includes
+the paths into and out of its lanes. "Not timed" means that the module was
 synthesized but has no timing result.
 
 Large build
@@ -909,8 +984,8 @@ Modules with a path from an input straight to an output:
 
 Wall time of the run: 3477 s with 2 jobs, 5522 processor seconds in 306 tool runs, largest tool run 3.06 GB.
 
-The tables come from one run of ``make synth`` of both builds on the tree
-whose RTL is that of the last complete ``make regress``, with the tap-bank
+The tables come from one run of ``make synth`` with the earlier flow, of both
+builds, on the tree whose RTL is that of the last complete ``make regress``, with the tap-bank
 change and the ring windows of the coarse frequency estimate.
 
 Failing paths
@@ -1027,7 +1102,7 @@ bins that it reads (98 bins per polarization large, 74 small) and is timed
 (163.9 ps large, 141.8 ps small).
 
 The frequency unit with its ring windows was timed alone on the present tree
-(``python3 syn/run_synth.py --top msl_freq``) after the ring quartic was
+(``--top msl_freq`` of the earlier flow) after the ring quartic was
 changed to register its two rounding constants with the ring shift, one stage
 ahead of the rounding add, with no change of function or latency. The ring
 quartic now has 217.7 ps of slack in both builds (5,537 cells, 715.2 um2,
@@ -1050,17 +1125,17 @@ machine at a load of 22 to 43 on 8 cores. It used 5,522 processor seconds in
 306 Yosys, OpenROAD and OpenSTA runs, and the largest run (Yosys elaborating
 the large ``msl_top``) took 3.06 GB. An earlier run of both builds, on the
 tree before the tap-bank change, took 6,414 s and 10,726 processor seconds.
-Where the difference comes from was not looked into. A ``--reuse`` run of one build after a run
-of both synthesizes the butterfly batches again, because they are grouped
-differently. On the small build that took 1,112 s.
+Where the difference comes from was not looked into. A run of the earlier
+flow that kept the netlists of a run of both builds (``--reuse``) took 1,112 s
+on the small build alone, because it synthesized the butterfly batches again.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``make gate`` runs the synthesized netlists in simulation, outside CI. It
-synthesizes each unit of ``GATE_UNITS`` flat at P = 32 with ``syn/gate.tcl``,
-which runs ``syn/synth.tcl`` with the port buses kept whole so that a netlist
-can replace its unit in ``msl_top``. The ASAP7 cell models are read in place
+synthesizes each unit of ``GATE_UNITS`` flat at P = 32 with ``syn/synth.tcl``,
+which keeps the port buses whole, so that a netlist can replace its unit in
+``msl_top``. The ASAP7 cell models are read in place
 from the platform's ``verilog/stdcell`` folder. Netlists and logs are written to
 ``build/gate/``. To keep the netlists and FFT libraries of an earlier run, use
 ``make gate GATE_FLAGS=--reuse``.

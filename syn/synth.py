@@ -75,8 +75,9 @@ def declared_parameters():
 
 
 class Flow:
-    def __init__(self, out, jobs, synth_limit, sta_limit):
+    def __init__(self, out, jobs, synth_limit, sta_limit, reuse=False):
         self.out = out
+        self.reuse = reuse
         self.lib_dir = os.path.join(out, "lib")
         self.jobs = jobs
         self.limits = {"yosys": synth_limit, "openroad": sta_limit}
@@ -111,6 +112,13 @@ class Flow:
             return f"{tool} did not finish within {limit} processor seconds"
         return f"{tool} failed, see {log_path}"
 
+    def fresh(self, out, suffixes, sources):
+        """Tell whether the files of an earlier run are all newer than their sources."""
+        if not self.reuse or not all(os.path.exists(out + suffix) for suffix in suffixes):
+            return False
+        oldest = min(os.path.getmtime(out + suffix) for suffix in suffixes)
+        return all(os.path.getmtime(source) < oldest for source in sources)
+
     @staticmethod
     def clear(out, suffixes):
         for suffix in suffixes:
@@ -120,17 +128,26 @@ class Flow:
     def synthesize(self, build, module, params, variants):
         """Synthesize the variants of one module and list the lanes of each."""
         out = os.path.join(self.out, variants[0][0])
-        self.clear(out, [".v", ".lanes", ".stat"])
-        problem = self.run("yosys", ["yosys", "-q", "-l", out + ".yosys.log", "-c", "syn/synth.tcl"], {
-            "MSL_FLIST": f"rtl/msl_{build}.f",
-            "MSL_TOP": module,
-            "MSL_PARAMS": " ".join(params),
-            "MSL_BOXES": " ".join(BOXES),
-            "MSL_VARIANTS": ";".join(" ".join([name] + ties) for name, ties in variants),
-            "MSL_OUT": out,
-            "MSL_LIB_DIR": self.lib_dir,
-            "MSL_PERIOD_PS": str(PERIOD_PS),
-        }, out + ".yosys.out")
+        spec = ";".join(" ".join([name] + ties) for name, ties in variants)
+        sources = glob.glob(os.path.join(REPO, "rtl", "**", "*.v*"), recursive=True)
+        problem = None
+        if not (self.fresh(out, [".v", ".lanes", ".stat", ".variants"],
+                           sources + [os.path.join(REPO, "syn", "synth.tcl")])
+                and open(out + ".variants").read() == spec):
+            self.clear(out, [".v", ".lanes", ".stat", ".variants"])
+            problem = self.run("yosys", ["yosys", "-q", "-l", out + ".yosys.log", "-c", "syn/synth.tcl"], {
+                "MSL_FLIST": f"rtl/msl_{build}.f",
+                "MSL_TOP": module,
+                "MSL_PARAMS": " ".join(params),
+                "MSL_BOXES": " ".join(BOXES),
+                "MSL_VARIANTS": spec,
+                "MSL_OUT": out,
+                "MSL_LIB_DIR": self.lib_dir,
+                "MSL_PERIOD_PS": str(PERIOD_PS),
+            }, out + ".yosys.out")
+            if not problem:
+                with open(out + ".variants", "w") as handle:
+                    handle.write(spec)
         lanes = {}
         for line in open(out + ".lanes") if not problem else []:
             name, lane_type, lane_params, ties = line.split()
@@ -154,16 +171,21 @@ class Flow:
         """Time one module with the extracted models of its lanes and extract its own."""
         record = self.modules[name]
         out = os.path.join(self.out, name)
-        self.clear(out, [".lib", ".lef", ".slack"])
         lanes = [os.path.join(self.out, lane) for lane in record["lanes"]]
         libs = sorted(glob.glob(os.path.join(self.lib_dir, "*.lib"))) + [lane + ".lib" for lane in lanes]
-        problem = self.run("openroad", ["openroad", "-no_init", "-exit", "syn/sta.tcl"], {
-            "MSL_CELL": name,
-            "MSL_OUT": out,
-            "MSL_NETLIST": record["netlist"],
-            "MSL_LIBS": " ".join(libs),
-            "MSL_LEFS": " ".join(LEFS + [lane + ".lef" for lane in lanes]),
-        }, out + ".sta.log")
+        sources = [record["netlist"], os.path.join(REPO, "syn", "sta.tcl"),
+                   os.path.join(REPO, "syn", "msl.sdc")] + [lane + ".lib" for lane in lanes]
+        if self.fresh(out, [".lib", ".lef", ".slack"], sources):
+            problem = None
+        else:
+            self.clear(out, [".lib", ".lef", ".slack"])
+            problem = self.run("openroad", ["openroad", "-no_init", "-exit", "syn/sta.tcl"], {
+                "MSL_CELL": name,
+                "MSL_OUT": out,
+                "MSL_NETLIST": record["netlist"],
+                "MSL_LIBS": " ".join(libs),
+                "MSL_LEFS": " ".join(LEFS + [lane + ".lef" for lane in lanes]),
+            }, out + ".sta.log")
         text = open(out + ".sta.log").read()
         if problem or re.search(r"^\[?ERROR|^Error", text, re.M) or not os.path.exists(out + ".lib"):
             record["error"] = problem or f"timing failed, see {out}.sta.log"
@@ -213,16 +235,16 @@ class Flow:
                 for name in sorted(pending):
                     record = self.modules[name]
                     lanes = [self.modules.get(lane) for lane in record.get("lanes", {})]
+                    if not record.get("error") and not all(
+                            lane and ("slack" in lane or lane.get("error")) for lane in lanes):
+                        continue
+                    pending.discard(name)
+                    failed = sorted({lane["type"] for lane in lanes if lane.get("error")})
+                    if failed and not record.get("error"):
+                        record["error"] = "lanes without a model: " + " ".join(failed)
                     if record.get("error"):
-                        pending.discard(name)
                         log(f"{name} ({record['type']}): {record['error']}")
-                    elif all(lane and lane["type"] and ("slack" in lane or lane.get("error"))
-                             for lane in lanes):
-                        pending.discard(name)
-                        failed = [lane["type"] for lane in lanes if lane.get("error")]
-                        if failed:
-                            record["error"] = "lanes without a model: " + " ".join(sorted(set(failed)))
-                            continue
+                    else:
                         running[pool.submit(self.time, name)] = ("time", None, [name])
 
     def instances(self, root):
@@ -294,11 +316,13 @@ def main():
                         help="processor seconds for each synthesis run")
     parser.add_argument("--sta-limit", type=int, default=900,
                         help="processor seconds for each timing run")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep the results of an earlier run that are newer than their sources")
     args = parser.parse_args()
 
     started = time.time()
     out = os.path.abspath(args.out)
-    flow = Flow(out, args.jobs, args.synth_limit, args.sta_limit)
+    flow = Flow(out, args.jobs, args.synth_limit, args.sta_limit, args.reuse)
     roots = [(build, f"{args.top}_{build}", args.top) for build in args.builds]
     log(f"synthesizing {args.top} of the {' and '.join(args.builds)} builds with {args.jobs} jobs")
     flow.execute(roots, args.params)

@@ -75,10 +75,13 @@ proc read_lanes {path tied_ports} {
 
 yosys tee -q -o $out.lanes.il dump t:msl_*
 set lanes [read_lanes $out.lanes.il $tied_ports]
+proc field {items} { expr {$items eq {} ? "-" : [join $items ,]} }
+
+# List the lanes for the driver, one instance a line
 set handle [open $out.lanes w]
 foreach lane $lanes {
   lassign $lane cell name type params ties
-  puts $handle "$name $type [expr {$params eq {} ? "-" : [join $params ,]}] [expr {$ties eq {} ? "-" : [join $ties ,]}]"
+  puts $handle "$name $type [field $params] [field $ties]"
 }
 close $handle
 
@@ -101,13 +104,14 @@ foreach variant [split $variants ";"] {
 }
 if {$top ni $names} { yosys delete $top }
 
+# Clear the top mark that every copy inherits, and start synth past its
+# hierarchy step, which would keep only one variant
+yosys setattr -mod -unset top
+yosys hierarchy -check
+
 # Map to cells, general multipliers as Booth arrays
 # Constant products stay plain shifted adds, because Booth recoding of a
 # constant operand gave deeper trees than the adds alone
-# Clear the top mark that every copy inherits and start past the hierarchy
-# step of synth, which would keep only one variant
-yosys setattr -mod -unset top
-yosys hierarchy -check
 yosys synth -flatten {*}$booth -noabc -run coarse:
 yosys opt_clean
 set dont_use_args {}
@@ -133,12 +137,15 @@ yosys opt_clean
 # Give each lane instance its unique name and drop its parameters, which the
 # timer would not accept on a cell
 set escape {[ \\[ ] \\] * \\* ? \\?}
+set param_names {}
 foreach lane $lanes {
-  lassign $lane cell name type params
-  foreach module $names {
-    set instance "$module/[string map $escape $cell]"
-    foreach param $params { yosys setparam -unset [lindex [split $param =] 0] $instance }
-    yosys chtype -set $name $instance
+  foreach param [lindex $lane 3] { dict set param_names [lindex [split $param =] 0] 1 }
+}
+foreach module $names {
+  foreach param [dict keys $param_names] { yosys setparam -unset $param $module/t:msl_* }
+  foreach lane $lanes {
+    lassign $lane cell name
+    yosys chtype -set $name "$module/[string map $escape $cell]"
   }
 }
 

@@ -88,7 +88,7 @@ make lint elab formal test mutants
 | `make accuracy` | The fixed-point receiver model against its floating-point twin, both builds, from the equalizer input and as the whole chain from the ADC, with SciPy's erfc theory |
 | `make penalty` | The penalty of the whole receiver model against AWGN theory at BER 1e-3 and 1e-2, every format of each build, with one stage at a time made ideal |
 | `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds, with the spread over channel draws (`DRAWS`, 8 by default) and the interpolator against an ideal fractional delay |
-| `make synth` | Yosys synthesis of every unique module onto ASAP7 and OpenSTA timing at 480 MHz |
+| `make synth` | Yosys synthesis of every unique module onto ASAP7 and timing at 480 MHz, each parent with the extracted timing models of its lanes (one unit with `SYNTH_TOP` and `SYNTH_BUILDS`) |
 | `make pnr` | The OpenROAD flow on ASAP7 for the modules of `syn/pnr/blocks.list`, one at a time, with setup and hold at the slow and fast corners (outside CI, needs `FLOW_HOME`) |
 | `make coverage` | What `make test` does, or the same for the tests named in `TEST` |
 | `make gate` | Flat ASAP7 netlists of the `GATE_UNITS` at P = 32 (`ctrl frame` by default), each taken through reset from X in Icarus, and `top_e2e_p32` in Verilator with the `GATE_TOP` netlists (`ctrl` by default) in place of their RTL |
@@ -147,13 +147,15 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 ## Synthesis, layout and gate level
 
 `make synth` maps every unique module of both builds onto the ASAP7 RVT
-cells and times it at 480 MHz at the slow corner, `make pnr` lays out single
+cells and times it at 480 MHz at the slow corner, lanes first, each parent
+with the extracted timing models of its lanes. `make pnr` lays out single
 modules at both corners, and `make gate` runs unit netlists. The method and
 every figure are in `doc/implementation.rst`.
 
 | Make target | Result | Met |
 |---|---|---|
-| `make synth` | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
+| `make synth`, earlier flow with hand-written lane models | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
+| `make synth SYNTH_TOP=... SYNTH_BUILDS=...`, present flow with extracted lane models, single units | small `msl_ctrl` at 87.2 ps on the APB path from `msl_regs` through `msl_seq` back into `msl_regs`; `msl_frame` (1,083.3 ps) and `msl_cdc` (162.1 ps, 4.89 million cells) at P = 32 | yes, for the units run |
 | `make pnr` | 27 of the 44 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
 | `make gate` | control, frame and frequency netlists leave reset from X with every control output known, `top_e2e_p32` passes with the control and frame netlists in place | partly |
 
@@ -182,8 +184,7 @@ or `make regress` and fail neither. Each is measured in
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
 - No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 70% of the budget, and its 39 min on 8 cores beside a regression is over the half hour aimed at, because coverage adds about 60% to the builds and runs of the tier.
 - The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, and the equalizer's rescale at `TAG_PRE` was not timed again, because the whole run takes about an hour of a loaded machine.
-- A constant-twiddle butterfly's slack moves by up to about 130 ps, because it depends on which 32 butterflies are synthesized with it.
-- The synthesis flow cannot time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, because it models each lane by hand.
+- The synthesis figures of both builds come from the earlier flow, which modelled each lane by hand, did not time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, and moved a butterfly's slack by up to about 130 ps with its batch. The present flow with extracted lane models was run only on single units, because the whole run takes about an hour of a loaded machine.
 - `make pnr` has no passing layout for 17 of its 44 lines (`monitor`, stopped in detailed routing at the end of the session, and `cpr_slicer`, both `fft_bfly_shift*`, the two lane adder trees, both builds of `cpr_cov`, `cpr_unwrap`, `cpr_window`, `regs` and `ctrl`, and `demap_llr_small`), because they were not run to the end for lack of machine time.
 - The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks.
 - The ingest netlist has not been taken through reset, because the Icarus compile of its 914,269 cells needs more than the 9.6 GB that the shared machine had free.
