@@ -25,14 +25,7 @@ module msl_freq (
   localparam integer W_ACC = 36;
   localparam integer W_ANG = 18;
   localparam integer W_COUNT = 10;
-  localparam integer W_PULL = 4;
-  localparam [W_PULL-1:0] PULL_UPDATES = 4'd8;
   localparam integer W_FMT = 2;
-  localparam integer W_RES = W_ANG - 1;
-  localparam [W_RES-1:0] RES_HIGH_QPSK = 17'd32767;
-  localparam [W_RES-1:0] RES_HIGH_QAM16 = 17'd16383;
-  localparam [W_RES-1:0] RES_HIGH_QAM32 = 17'd8191;
-  localparam [W_RES-1:0] RES_HIGH_QAM64 = 17'd4095;
   localparam [W_GAIN-1:0] MAX_KC = 5'd10;
   localparam integer N_IT = 14;
   localparam integer LOG2_P = $clog2(P);
@@ -50,20 +43,7 @@ module msl_freq (
   localparam integer STAGE_TRACK = 15;
   localparam integer DEPTH = STAGE_TRACK;
   localparam integer CORDIC_DELAY = N_IT + 1;
-  localparam signed [W_NCO+1:0] WORD_MAX = (1 <<< 21) - 1;
-  localparam signed [W_NCO+1:0] WORD_MIN = -(1 <<< 21);
-  localparam integer W_DRIFT = 20;
-  localparam integer DRIFT_FRACTION = 8;
-  localparam integer W_DRIFT_STEP = W_RES + DRIFT_FRACTION;
-  localparam integer W_SUM = W_NCO + 2;
-  localparam [W_GAIN-1:0] MAX_DRIFT_SHIFT = 5'd31;
   localparam integer STRONG_BIT = 10;
-  localparam integer W_KC_CHANGE = 5;
-  localparam integer W_DRIFT_WIDE = W_DRIFT + 11;
-  localparam signed [W_DRIFT_WIDE-1:0] DRIFT_WIDE_MAX = (1 <<< (W_DRIFT - 1)) - 1;
-  localparam signed [W_DRIFT_WIDE-1:0] DRIFT_WIDE_MIN = -(1 <<< (W_DRIFT - 1));
-  localparam signed [W_DRIFT_STEP:0] DRIFT_MAX = (1 <<< (W_DRIFT - 1)) - 1;
-  localparam signed [W_DRIFT_STEP:0] DRIFT_MIN = -(1 <<< (W_DRIFT - 1));
 
   input wire clk;
   input wire rst_n;
@@ -93,68 +73,6 @@ module msl_freq (
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Saturate a frequency word
-  function automatic [W_NCO-1:0] word_clamp;
-    input signed [W_SUM-1:0] value;
-    begin
-      if (value > WORD_MAX) word_clamp = WORD_MAX[W_NCO-1:0];
-      else if (value < WORD_MIN) word_clamp = WORD_MIN[W_NCO-1:0];
-      else word_clamp = value[W_NCO-1:0];
-    end
-  endfunction
-
-  // Clip a hold residual to the bound of its format
-  function automatic [W_RES-1:0] residual_clip;
-    input [W_RES-1:0] value;
-    input [W_FMT-1:0] format;
-    reg [4:0] top;
-    reg fits;
-    reg [W_RES-1:0] high;
-    begin
-      top = value[W_RES-1-:5];
-      case (format)
-        FMT_QAM16: begin
-          fits = &top[4:2] || ~|top[4:2];
-          high = RES_HIGH_QAM16;
-        end
-        FMT_QAM32: begin
-          fits = &top[4:1] || ~|top[4:1];
-          high = RES_HIGH_QAM32;
-        end
-        FMT_QAM64: begin
-          fits = &top || ~|top;
-          high = RES_HIGH_QAM64;
-        end
-        default: begin
-          fits = &top[4:3] || ~|top[4:3];
-          high = RES_HIGH_QPSK;
-        end
-      endcase
-      if (fits) residual_clip = value;
-      else if (value[W_RES-1]) residual_clip = ~high;
-      else residual_clip = high;
-    end
-  endfunction
-
-  // Drift gain 2^-(2 KI + 2), which keeps the damping of the loop for every KI
-  function automatic [W_GAIN-1:0] drift_shift;
-    input [W_GAIN-1:0] ki;
-    begin
-      if (ki >= 5'd15) drift_shift = MAX_DRIFT_SHIFT;
-      else drift_shift = {ki[3:0], 1'b0} + 5'd2;
-    end
-  endfunction
-
-  // Saturate the drift word
-  function automatic [W_DRIFT-1:0] drift_clamp;
-    input signed [W_DRIFT_STEP:0] value;
-    begin
-      if (value > DRIFT_MAX) drift_clamp = DRIFT_MAX[W_DRIFT-1:0];
-      else if (value < DRIFT_MIN) drift_clamp = DRIFT_MIN[W_DRIFT-1:0];
-      else drift_clamp = value[W_DRIFT-1:0];
-    end
-  endfunction
 
   reg [W_GAIN-1:0] frq_kc;
   reg [W_GAIN-1:0] frq_kp;
@@ -187,10 +105,8 @@ module msl_freq (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [1:0] frq_mode;
   reg [1:0] frq_mode_prev;
-  reg [W_NCO-1:0] frq_word;
+  wire [W_NCO-1:0] frq_word;
   reg [W_NCO-1:0] frq_word_applied;
-  reg [W_NCO-1:0] frq_integral;
-  reg [W_PULL-1:0] frq_pull_count;
   reg [W_NCO-1:0] frq_theta;
   reg [P*W_NCO-1:0] frq_offset;
   reg [W_TAG-1:0] frq_tag_pipe[1:DEPTH];
@@ -226,31 +142,10 @@ module msl_freq (
   wire signed [W_ANG-1:0] frq_angle;
   wire frq_result_taken;
   wire [1:0] frq_result_mode_out;
-  wire signed [W_ANG-2:0] frq_residual;
-  wire signed [W_ANG-2:0] frq_loop_error;
-  wire signed [W_NCO:0] frq_residual_wide;
-  wire frq_pulling;
-  wire [W_GAIN-1:0] frq_shift;
-  wire signed [W_NCO:0] frq_integral_step;
-  wire signed [W_DRIFT_STEP-1:0] frq_drift_error;
-  wire signed [W_DRIFT_STEP-1:0] frq_drift_scaled;
-  reg [W_GAIN-1:0] frq_drift_shift;
-  reg frq_step_valid;
-  reg signed [W_NCO:0] frq_step;
-  reg signed [W_DRIFT_STEP-1:0] frq_drift_step;
-  reg signed [W_DRIFT-1:0] frq_drift;
-  reg signed [W_DRIFT-1:0] frq_drift_updated;
-  reg signed [W_DRIFT-1:0] frq_drift_rescaled;
-  reg signed [W_KC_CHANGE-1:0] frq_kc_change;
-  reg [W_KC_CHANGE-1:0] frq_kc_magnitude;
-  reg signed [W_DRIFT_WIDE-1:0] frq_drift_wide;
   wire [W_GAIN-1:0] frq_kc_loaded;
   wire [W_GAIN-1:0] frq_kc_loaded_used;
   wire [W_ACC-1:STRONG_BIT] frq_dump_magnitude;
   wire frq_dump_strong;
-  wire signed [W_SUM-1:0] frq_integral_sum;
-  wire signed [W_DRIFT_STEP:0] frq_drift_sum;
-  wire signed [W_NCO-1:0] frq_coarse_word;
   integer stage;
   integer ring_stage;
 
@@ -260,21 +155,15 @@ module msl_freq (
   // Gains and format change with the commit block
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frq_kc_change <= {W_KC_CHANGE{1'b0}};
       frq_kc <= {W_GAIN{1'b0}};
       frq_kp <= {W_GAIN{1'b0}};
       frq_ki <= {W_GAIN{1'b0}};
-      frq_drift_shift <= 5'd2;
       frq_format <= {W_FMT{1'b0}};
     end else if (eq_tag[TAG_COMMIT]) begin
-      frq_kc_change <= frq_kc_loaded_used[W_KC_CHANGE-1:0] - frq_kc_used[W_KC_CHANGE-1:0];
       frq_kc <= frq_kc_loaded;
       frq_kp <= reg_stg_cfg[CFG_FRQ_KP_LSB+:W_GAIN];
       frq_ki <= reg_stg_cfg[CFG_FRQ_KI_LSB+:W_GAIN];
-      frq_drift_shift <= drift_shift(reg_stg_cfg[CFG_FRQ_KI_LSB+:W_GAIN]);
       frq_format <= reg_stg_cfg[CFG_FMT_LSB+:W_FMT];
-    end else begin
-      frq_kc_change <= {W_KC_CHANGE{1'b0}};
     end
   end
 
@@ -446,21 +335,21 @@ module msl_freq (
       frq_level_qam16_inner <= {W_FRQ_EDGE{1'b0}};
       frq_level_qam16_outer <= {W_FRQ_EDGE{1'b0}};
       frq_level_qam32_inner <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam32_low <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam32_high <= {W_FRQ_EDGE{1'b0}};
+      frq_level_qam32_low   <= {W_FRQ_EDGE{1'b0}};
+      frq_level_qam32_high  <= {W_FRQ_EDGE{1'b0}};
       frq_level_qam64_inner <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam64_low <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam64_high <= {W_FRQ_EDGE{1'b0}};
+      frq_level_qam64_low   <= {W_FRQ_EDGE{1'b0}};
+      frq_level_qam64_high  <= {W_FRQ_EDGE{1'b0}};
       frq_level_qam64_outer <= {W_FRQ_EDGE{1'b0}};
     end else begin
       frq_level_qam16_inner <= level_edge(frq_level, FRQ_QAM16_INNER_HIGH);
       frq_level_qam16_outer <= level_edge(frq_level, FRQ_QAM16_OUTER_LOW);
       frq_level_qam32_inner <= level_edge(frq_level, FRQ_QAM32_INNER_HIGH);
-      frq_level_qam32_low <= level_edge(frq_level, FRQ_QAM32_MIDDLE_LOW);
-      frq_level_qam32_high <= level_edge(frq_level, FRQ_QAM32_MIDDLE_HIGH);
+      frq_level_qam32_low   <= level_edge(frq_level, FRQ_QAM32_MIDDLE_LOW);
+      frq_level_qam32_high  <= level_edge(frq_level, FRQ_QAM32_MIDDLE_HIGH);
       frq_level_qam64_inner <= level_edge(frq_level, FRQ_QAM64_INNER_HIGH);
-      frq_level_qam64_low <= level_edge(frq_level, FRQ_QAM64_MIDDLE_LOW);
-      frq_level_qam64_high <= level_edge(frq_level, FRQ_QAM64_MIDDLE_HIGH);
+      frq_level_qam64_low   <= level_edge(frq_level, FRQ_QAM64_MIDDLE_LOW);
+      frq_level_qam64_high  <= level_edge(frq_level, FRQ_QAM64_MIDDLE_HIGH);
       frq_level_qam64_outer <= level_edge(frq_level, FRQ_QAM64_OUTER_LOW);
     end
   end
@@ -669,84 +558,23 @@ module msl_freq (
 
   assign frq_result_mode_out = frq_result_mode[2*CORDIC_DELAY+:2];
   assign frq_result_taken = frq_result_valid[CORDIC_DELAY] && (frq_result_mode_out == frq_mode);
-  assign frq_residual = frq_angle[W_ANG-1:1];
-  assign frq_pulling = frq_pull_count < PULL_UPDATES;
-  assign frq_loop_error = frq_pulling ? frq_residual : residual_clip(frq_residual, frq_format);
-  assign frq_residual_wide = {{(W_NCO + 2 - W_ANG) {frq_loop_error[W_ANG-2]}}, frq_loop_error};
-  assign frq_shift = frq_pulling ? frq_kp : frq_ki;
-  assign frq_integral_step = frq_residual_wide >>> frq_shift;
-  assign frq_drift_error = {frq_loop_error, {DRIFT_FRACTION{1'b0}}};
-  assign frq_drift_scaled = frq_drift_error >>> frq_drift_shift;
-  assign frq_coarse_word = {{(W_NCO - W_ANG - 4) {frq_angle[W_ANG-1]}}, frq_angle, 4'd0};
 
-  // Register the steps of a TRACK result. This keeps the clip and the shifts out of the cycle
-  // of the three-input add, at the cost of one cycle of loop latency.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frq_step_valid <= 1'b0;
-      frq_step <= {(W_NCO + 1) {1'b0}};
-      frq_drift_step <= {W_DRIFT_STEP{1'b0}};
-    end else begin
-      frq_step_valid <= frq_result_taken && (frq_mode == FRQ_MODE_TRACK);
-      frq_step <= frq_integral_step;
-      frq_drift_step <= frq_pulling ? {W_DRIFT_STEP{1'b0}} : frq_drift_scaled;
-    end
-  end
-
-  assign frq_integral_sum = {{2{frq_integral[W_NCO-1]}}, frq_integral} +
-      {frq_step[W_NCO], frq_step} +
-      {{(W_SUM - W_DRIFT + DRIFT_FRACTION) {frq_drift[W_DRIFT-1]}},
-       frq_drift[W_DRIFT-1:DRIFT_FRACTION]};
-  assign frq_drift_sum = {{(W_DRIFT_STEP + 1 - W_DRIFT) {frq_drift[W_DRIFT-1]}}, frq_drift} +
-      {frq_drift_step[W_DRIFT_STEP-1], frq_drift_step};
-
-  // Update the drift word of the mode in force
-  always @(*) begin
-    frq_drift_updated = frq_drift;
-    if (frq_mode == FRQ_MODE_COARSE) begin
-      if (frq_result_taken) frq_drift_updated = {W_DRIFT{1'b0}};
-    end else if (frq_mode == FRQ_MODE_TRACK) begin
-      if (frq_step_valid) frq_drift_updated = drift_clamp(frq_drift_sum);
-    end
-  end
-
-  // Rescale the drift word to the window length of a new KC
-  always @(*) begin
-    frq_kc_magnitude = frq_kc_change[W_KC_CHANGE-1] ? -frq_kc_change : frq_kc_change;
-    frq_drift_wide = {{(W_DRIFT_WIDE - W_DRIFT) {frq_drift_updated[W_DRIFT-1]}}, frq_drift_updated};
-    if (frq_kc_change[W_KC_CHANGE-1]) frq_drift_wide = frq_drift_wide >>> frq_kc_magnitude;
-    else frq_drift_wide = frq_drift_wide <<< frq_kc_magnitude;
-    if (frq_drift_wide > DRIFT_WIDE_MAX) frq_drift_rescaled = DRIFT_MAX[W_DRIFT-1:0];
-    else if (frq_drift_wide < DRIFT_WIDE_MIN) frq_drift_rescaled = DRIFT_MIN[W_DRIFT-1:0];
-    else frq_drift_rescaled = frq_drift_wide[W_DRIFT-1:0];
-  end
-
-  // Loop filter
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frq_word <= {W_NCO{1'b0}};
-      frq_integral <= {W_NCO{1'b0}};
-      frq_drift <= {W_DRIFT{1'b0}};
-    end else begin
-      frq_drift <= frq_drift_rescaled;
-      if (frq_mode == FRQ_MODE_COARSE) begin
-        if (frq_result_taken) begin
-          frq_word <= frq_coarse_word;
-          frq_integral <= frq_coarse_word;
-        end
-      end else if (frq_mode == FRQ_MODE_TRACK) begin
-        frq_word <= frq_integral;
-        if (frq_step_valid) frq_integral <= word_clamp(frq_integral_sum);
-      end
-    end
-  end
-
-  // Count the pull-in updates of TRACK
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) frq_pull_count <= {W_PULL{1'b0}};
-    else if (frq_mode != FRQ_MODE_TRACK) frq_pull_count <= {W_PULL{1'b0}};
-    else if (frq_result_taken && frq_pulling) frq_pull_count <= frq_pull_count + 1'b1;
-  end
+  // Loop filter and tracking steps
+  msl_freq_track u_track (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .commit      (eq_tag[TAG_COMMIT]),
+      .ki_loaded   (reg_stg_cfg[CFG_FRQ_KI_LSB+:W_GAIN]),
+      .kc_loaded   (frq_kc_loaded_used),
+      .kc_active   (frq_kc_used),
+      .kp          (frq_kp),
+      .ki          (frq_ki),
+      .format      (frq_format),
+      .mode        (frq_mode),
+      .result_taken(frq_result_taken),
+      .angle       (frq_angle),
+      .word        (frq_word)
+  );
 
   assign frq_est = {{(W_STATUS - W_NCO) {frq_word[W_NCO-1]}}, frq_word};
 

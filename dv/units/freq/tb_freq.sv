@@ -457,21 +457,21 @@ module tb_freq;
     // Settle well past the pull-in
     for (int b = 0; b < DROPOUT_SETTLE_UPDATES * update_blocks; b++) tick(0);
     $display("dropout of %0d updates from frq_est %0d, drift word %0d", DROPOUT_UPDATES,
-             $signed(frq_est), $signed(dut.frq_drift));
+             $signed(frq_est), $signed(dut.u_track.drift));
 
     // Zero the input and let the windows in flight finish
     burst_gain = 0.0;
     for (int b = 0; b < DROPOUT_FLUSH_BLOCKS; b++) tick(0);
     frozen_word = $signed(frq_est);
-    frozen_drift = $signed(dut.frq_drift);
+    frozen_drift = $signed(dut.u_track.drift);
 
     // Check that no empty window moves the word or the drift word
     moves = 0;
     for (int b = DROPOUT_FLUSH_BLOCKS; b < DROPOUT_UPDATES * update_blocks; b++) begin
-      if ($signed(frq_est) != frozen_word || $signed(dut.frq_drift) != frozen_drift) moves++;
+      if ($signed(frq_est) != frozen_word || $signed(dut.u_track.drift) != frozen_drift) moves++;
       if (b % (4 * update_blocks) == 0)
         $display("dropout block %0d, frq_est %0d, drift word %0d", b, $signed(frq_est),
-                 $signed(dut.frq_drift));
+                 $signed(dut.u_track.drift));
       tick(0);
     end
     $display("%0d dropout blocks with the word or the drift word moved", moves);
@@ -522,7 +522,7 @@ module tb_freq;
     for (int b = 0; b < KC_CHANGE_SETTLE_UPDATES * update_blocks; b++) begin
       if (b % (32 * update_blocks) == 0)
         $display("drift block %0d at KC %0d, frq_est %0d, drift word %0d", b, KC_CHANGE_FROM,
-                 $signed(frq_est), $signed(dut.frq_drift));
+                 $signed(frq_est), $signed(dut.u_track.drift));
       if (b >= (KC_CHANGE_SETTLE_UPDATES - 1) * update_blocks)
         lag_sum += carrier_offset(symbol_index) * 16777216.0 - real'($signed(frq_est));
       tick(0);
@@ -533,11 +533,11 @@ module tb_freq;
     // Commit the new KC in mid-window
     set_gains(DRIFT_KC, DRIFT_KP, DRIFT_KI);
     for (int b = 0; b < update_blocks / 3; b++) tick(0);
-    $display("commit KC %0d, drift word %0d", DRIFT_KC, $signed(dut.frq_drift));
+    $display("commit KC %0d, drift word %0d", DRIFT_KC, $signed(dut.u_track.drift));
     eq_tag[TAG_COMMIT] = 1'b1;
     tick(0);
     eq_tag[TAG_COMMIT] = 1'b0;
-    $display("drift word %0d after the commit", $signed(dut.frq_drift));
+    $display("drift word %0d after the commit", $signed(dut.u_track.drift));
 
     // Allow the shift of the half-window lead and the settled lag
     old_per_update = drift_per_symbol * real'(update_blocks * P) * 16777216.0;

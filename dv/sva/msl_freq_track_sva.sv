@@ -1,0 +1,96 @@
+// Frequency loop checker
+
+module msl_freq_track_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] frq_mode,
+    input logic [23:0] frq_word,
+    input logic [23:0] frq_integral,
+    input logic [3:0] frq_pull_count,
+    input logic [1:0] frq_format,
+    input logic [16:0] frq_loop_error,
+    input logic [19:0] frq_drift,
+    input logic frq_step_valid,
+    input logic frq_result_taken,
+    input logic [4:0] frq_kc_change
+);
+
+  // Hold every check until a reset has been seen, because flops start random
+  bit seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
+  wire checks_off = !rst_n || !seen_reset;
+
+  `include "msl_cfg.vh"
+  `include "msl_defs.vh"
+
+  // The word stays inside +-0.125 turn per symbol
+  a_word_range :
+  assert property (@(posedge clk) disable iff (checks_off) ($signed(
+      frq_word
+  ) >= -24'sd2097152) && ($signed(
+      frq_word
+  ) <= 24'sd2097151));
+
+  // HOLD freezes the word
+  a_hold_freezes :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (frq_mode != FRQ_MODE_COARSE && frq_mode != FRQ_MODE_TRACK) |=> $stable(
+      frq_word
+  ));
+
+  // TRACK follows the integral word one cycle later
+  a_track_follows :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_mode == FRQ_MODE_TRACK |=> frq_word == $past(
+      frq_integral
+  ));
+
+  // The pull-in count stops at 8 and restarts outside TRACK
+  a_pull_bound :
+  assert property (@(posedge clk) disable iff (checks_off) frq_pull_count <= 4'd8);
+
+  a_pull_restart :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_mode != FRQ_MODE_TRACK |=> frq_pull_count == 4'd0);
+
+  // Hold residuals stay inside the bound of their format
+  function automatic int residual_bound(input logic [1:0] format);
+    return 32768 >> format;
+  endfunction
+
+  int bound;
+  assign bound = residual_bound(frq_format);
+  wire signed [16:0] loop_error = frq_loop_error;
+  wire hold_inside = loop_error >= -bound && loop_error < bound;
+
+  a_hold_clip :
+  assert property (@(posedge clk) disable iff (checks_off) frq_pull_count == 4'd8 |-> hold_inside);
+
+  // The drift word moves only with a TRACK step, a coarse result or a new window length
+  a_drift_on_step :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(frq_step_valid && frq_mode == FRQ_MODE_TRACK) &&
+      !(frq_result_taken && frq_mode == FRQ_MODE_COARSE) && frq_kc_change == 5'd0 |=> $stable(
+      frq_drift
+  ));
+
+  a_coarse_clears_drift :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_result_taken && frq_mode == FRQ_MODE_COARSE |=> frq_drift == 20'd0);
+
+endmodule
+
+bind msl_freq_track msl_freq_track_sva u_msl_freq_track_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .frq_mode        (mode),
+    .frq_word        (word),
+    .frq_integral    (integral),
+    .frq_pull_count  (pull_count),
+    .frq_format      (format),
+    .frq_loop_error  (loop_error),
+    .frq_drift       (drift),
+    .frq_step_valid  (step_valid),
+    .frq_result_taken(result_taken),
+    .frq_kc_change   (kc_change)
+);
