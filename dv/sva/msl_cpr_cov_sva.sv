@@ -4,11 +4,11 @@ module msl_cpr_cov_sva #(
     parameter int CPR_W = 9
 ) (
     input logic clk,
-    input logic [CPR_W-1:0] re_s2,
-    input logic [CPR_W-1:0] im_s2
+    input logic [CPR_W:0] re_s2,
+    input logic [CPR_W:0] im_s2
 );
 
-  localparam logic [CPR_W-1:0] MOST_NEGATIVE = {1'b1, {(CPR_W - 1) {1'b0}}};
+  localparam logic [CPR_W:0] MOST_NEGATIVE = {1'b1, {CPR_W{1'b0}}};
 
   int unsigned cycles = 0;
 

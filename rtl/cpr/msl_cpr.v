@@ -34,7 +34,7 @@ module msl_cpr (
   localparam integer STAGE_ERR = L_CPR_ERR;
   localparam integer STAGE_EVM = 35 + LOOKAHEAD;
   localparam integer DEPTH = STAGE_EVM;
-  localparam integer W_Z = 2 * CPR_W - 2;
+  localparam integer W_Z = 2 * CPR_W;
   localparam integer W_POWER = 2 * W_SYM + 3;
   localparam integer W_EVM_SUM = W_POWER + 4;
   localparam integer W_LINE = 2 * W_SYM_BUS + W_PH_BUS;

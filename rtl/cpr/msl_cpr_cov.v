@@ -16,9 +16,10 @@ module msl_cpr_cov (
   `include "msl_cfg.vh"
   `include "msl_defs.vh"
 
-  localparam integer W_Z = 2 * CPR_W - 2;
+  localparam integer W_LIFT = CPR_W + 1;
+  localparam integer W_Z = 2 * CPR_W;
   localparam integer W_PROD = 2 * W_Z;
-  localparam integer W_TERM = 20;
+  localparam integer W_TERM = 23;
   localparam integer SH = 4 * CPR_W - 24;
 
   input wire clk;
@@ -39,8 +40,6 @@ module msl_cpr_cov (
   reg signed [W_TERM-1:0] term_q;
 
   localparam [CPR_W-1:0] MOST_NEGATIVE = {1'b1, {(CPR_W - 1) {1'b0}}};
-  localparam [CPR_W-1:0] MOST_POSITIVE = {1'b0, {(CPR_W - 1) {1'b1}}};
-  localparam integer W_LIFT = CPR_W + 3;
 
   wire [CPR_W-1:0] low_bit;
   reg [CPR_W-1:0] cut_re;
@@ -54,19 +53,16 @@ module msl_cpr_cov (
   reg [CPR_W-1:0] mag_re_first;
   reg [CPR_W-1:0] mag_im_first;
   reg inner;
-  wire [CPR_W-1:0] lift_top;
   reg signed [W_LIFT-1:0] lift_re;
   reg signed [W_LIFT-1:0] lift_im;
-  reg [CPR_W-1:0] scaled_re;
-  reg [CPR_W-1:0] scaled_im;
-  reg [CPR_W:0] scaled_sum;
-  reg [CPR_W:0] scaled_diff;
-  wire signed [CPR_W-1:0] re_s2;
-  wire signed [CPR_W-1:0] im_s2;
-  wire signed [CPR_W:0] sum_s2;
-  wire signed [CPR_W:0] diff_s2;
-  reg signed [2*CPR_W+1:0] square_diff;
-  reg signed [2*CPR_W-1:0] product_uv;
+  reg [W_LIFT:0] lift_sum;
+  reg [W_LIFT:0] lift_diff;
+  wire signed [W_LIFT-1:0] re_s2;
+  wire signed [W_LIFT-1:0] im_s2;
+  wire signed [W_LIFT:0] sum_s2;
+  wire signed [W_LIFT:0] diff_s2;
+  reg signed [2*W_LIFT+1:0] square_diff;
+  reg signed [2*W_LIFT-1:0] product_uv;
   reg [W_Z-1:0] z_re;
   reg [W_Z-1:0] z_im;
   wire signed [W_Z-1:0] z_re_s3;
@@ -126,65 +122,53 @@ module msl_cpr_cov (
   );
 
   // Scale the inner ring
-  assign lift_top = MOST_POSITIVE & mask_s2;
-
   always @(*) begin
     mag_re_first = abs_re_s1 + {1'b0, abs_im_s1[CPR_W-1:1]};
     mag_im_first = abs_im_s1 + {1'b0, abs_re_s1[CPR_W-1:1]};
     inner = (mag_re_first < limit_s2) && (mag_im_first < limit_s2);
-    lift_re = {{3{re_s1[CPR_W-1]}}, re_s1};
-    lift_im = {{3{im_s1[CPR_W-1]}}, im_s1};
+    lift_re = {re_s1[CPR_W-1], re_s1};
+    lift_im = {im_s1[CPR_W-1], im_s1};
     if (inner) begin
       lift_re = lift_re <<< shift_s2;
       lift_im = lift_im <<< shift_s2;
     end
-  end
-
-  // Clamp the lifted parts to the masked range
-  always @(*) begin
-    scaled_re = lift_re[CPR_W-1:0];
-    scaled_im = lift_im[CPR_W-1:0];
-    if (lift_re > $signed({3'b000, lift_top})) scaled_re = lift_top;
-    if (lift_re < -$signed({3'b000, lift_top})) scaled_re = -lift_top;
-    if (lift_im > $signed({3'b000, lift_top})) scaled_im = lift_top;
-    if (lift_im < -$signed({3'b000, lift_top})) scaled_im = -lift_top;
-    scaled_sum  = {scaled_re[CPR_W-1], scaled_re} + {scaled_im[CPR_W-1], scaled_im};
-    scaled_diff = {scaled_re[CPR_W-1], scaled_re} - {scaled_im[CPR_W-1], scaled_im};
+    lift_sum  = {lift_re[W_LIFT-1], lift_re} + {lift_im[W_LIFT-1], lift_im};
+    lift_diff = {lift_re[W_LIFT-1], lift_re} - {lift_im[W_LIFT-1], lift_im};
   end
 
   msl_cpr_gated_reg #(
-      .W(CPR_W)
+      .W(W_LIFT)
   ) u_re_s2 (
       .clk (clk),
-      .mask(mask_s2),
-      .d   (scaled_re),
+      .mask({1'b1, mask_s2}),
+      .d   (lift_re),
       .q   (re_s2)
   );
 
   msl_cpr_gated_reg #(
-      .W(CPR_W)
+      .W(W_LIFT)
   ) u_im_s2 (
       .clk (clk),
-      .mask(mask_s2),
-      .d   (scaled_im),
+      .mask({1'b1, mask_s2}),
+      .d   (lift_im),
       .q   (im_s2)
   );
 
   msl_cpr_gated_reg #(
-      .W(CPR_W + 1)
+      .W(W_LIFT + 1)
   ) u_sum_s2 (
       .clk (clk),
-      .mask({1'b1, mask_s2}),
-      .d   (scaled_sum),
+      .mask({2'b11, mask_s2}),
+      .d   (lift_sum),
       .q   (sum_s2)
   );
 
   msl_cpr_gated_reg #(
-      .W(CPR_W + 1)
+      .W(W_LIFT + 1)
   ) u_diff_s2 (
       .clk (clk),
-      .mask({1'b1, mask_s2}),
-      .d   (scaled_diff),
+      .mask({2'b11, mask_s2}),
+      .d   (lift_diff),
       .q   (diff_s2)
   );
 

@@ -17,7 +17,7 @@ module msl_cpr_ctrl (
   `include "msl_cfg.vh"
   `include "msl_defs.vh"
 
-  localparam integer W_Z = 2 * CPR_W - 2;
+  localparam integer W_Z = 2 * CPR_W;
 
   input wire clk;
   input wire rst_n;

@@ -21,10 +21,10 @@ module msl_cpr_est (
   `include "msl_cfg.vh"
   `include "msl_defs.vh"
 
-  localparam integer W_Z = 2 * CPR_W - 2;
-  localparam integer W_TERM = 20;
-  localparam integer W_SUB = 25;
-  localparam integer W_WIN = 28;
+  localparam integer W_Z = 2 * CPR_W;
+  localparam integer W_TERM = 23;
+  localparam integer W_SUB = W_TERM + 5;
+  localparam integer W_WIN = W_SUB + 3;
   localparam integer W_ANG = 18;
   localparam integer N_IT = 10;
 
@@ -99,7 +99,10 @@ module msl_cpr_est (
   endgenerate
 
   // Window sums
-  msl_cpr_window u_window (
+  msl_cpr_window #(
+      .W_SUB(W_SUB),
+      .W_WIN(W_WIN)
+  ) u_window (
       .clk      (clk),
       .rst_n    (rst_n),
       .sub_p    (sub_p),

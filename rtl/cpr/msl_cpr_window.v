@@ -15,8 +15,9 @@ module msl_cpr_window (
   `include "msl_cfg.vh"
   `include "msl_defs.vh"
 
-  localparam integer W_SUB = 25;
-  localparam integer W_WIN = 28;
+  parameter integer W_SUB = 28;
+  parameter integer W_WIN = 31;
+
   localparam integer BACK = 3;
   localparam integer AHEAD = 4;
   localparam integer SPAN = BACK + AHEAD + 1;
