@@ -17,7 +17,7 @@ module msl_cpr_sva (
   `include "msl_cfg.vh"
   `include "msl_defs.vh"
 
-  localparam int EVM_LATENCY = 35 + 4 / SUB_BLOCKS;
+  localparam int EVM_LATENCY = L_CPR + 8;
 
   int unsigned since_reset;
 
@@ -58,4 +58,62 @@ bind msl_cpr msl_cpr_sva u_msl_cpr_sva (
     .cpr_tag      (cpr_tag),
     .cpr_err_valid(cpr_err_valid),
     .cpr_evm_valid(cpr_evm_valid)
+);
+
+// Refinement pass checker
+
+module msl_cpr_refine_sva #(
+    parameter int SUB_BLOCKS = 1,
+    parameter int W_PH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic correct_enable,
+    input logic [SUB_BLOCKS*W_PH-1:0] correction
+);
+
+  localparam int STEP_MAX = 8191;
+
+  // Hold every check until a reset has been seen, because flops start random
+  bit seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
+  wire checks_off = !rst_n || !seen_reset;
+
+  // The enable of the block in the correction register, known one cycle after reset
+  logic enable_known;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) enable_known <= 1'b0;
+    else enable_known <= 1'b1;
+  end
+
+  for (genvar sub = 0; sub < SUB_BLOCKS; sub++) begin : g_sub
+    logic signed [W_PH-1:0] value;
+    assign value = correction[sub*W_PH+:W_PH];
+
+    // A pass moves the estimator phase by less than an eighth of a turn
+    a_correction_range :
+    assert property (@(posedge clk) disable iff (checks_off || !enable_known)
+        32'(value) >= -STEP_MAX && 32'(value) <= STEP_MAX)
+    else $error("correction of sub-block %0d is %0d", sub, value);
+
+    // QPSK and 16QAM blocks leave the pass untouched
+    a_correction_off :
+    assert property (@(posedge clk) disable iff (checks_off || !enable_known)
+        !$past(correct_enable) |-> value == '0)
+    else $error("correction of sub-block %0d is %0d with the pass off", sub, value);
+  end
+
+  c_correction_moves :
+  cover property (@(posedge clk) disable iff (checks_off) enable_known && correction[W_PH-1:0] != '0);
+
+endmodule
+
+bind msl_cpr_refine msl_cpr_refine_sva #(
+    .SUB_BLOCKS(SUB_BLOCKS),
+    .W_PH      (W_PH)
+) u_msl_cpr_refine_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .correct_enable(correct_enable),
+    .correction    (correction)
 );

@@ -14,3 +14,4 @@ hier_block -module "msl_cpr_est"
 hier_block -module "msl_cpr_slicer"
 hier_block -module "msl_freq_lane"
 hier_block -module "msl_tim_lane"
+hier_block -module "msl_cpr_product"

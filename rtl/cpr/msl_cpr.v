@@ -30,10 +30,14 @@ module msl_cpr (
   localparam integer STAGE_SUM = 10;
   localparam integer STAGE_ANGLE = 24 + LOOKAHEAD;
   localparam integer STAGE_PHASE = 25 + LOOKAHEAD;
+  localparam integer STAGE_PCPE = 27 + LOOKAHEAD;
+  localparam integer L_REF = 26 + LOOKAHEAD;
+  localparam integer PASSES = 2;
   localparam integer STAGE_OUT = L_CPR;
   localparam integer STAGE_ERR = L_CPR_ERR;
-  localparam integer STAGE_EVM = 35 + LOOKAHEAD;
+  localparam integer STAGE_EVM = L_CPR + 8;
   localparam integer DEPTH = STAGE_EVM;
+  localparam integer W_SUB_PH = SUB_BLOCKS * W_PH;
   localparam integer W_Z = 2 * CPR_W;
   localparam integer W_POWER = 2 * W_SYM + 3;
   localparam integer W_EVM_SUM = W_POWER + 4;
@@ -65,6 +69,7 @@ module msl_cpr (
 
   wire [1:0] cpr_blk_format;
   wire [W_CPR_A-1:0] cpr_blk_size;
+  wire cpr_blk_refine;
   wire [CPR_W-1:0] cpr_mask_s1;
   wire [CPR_W-1:0] cpr_mask_s2;
   wire [CPR_W-1:0] cpr_limit_s2;
@@ -73,14 +78,27 @@ module msl_cpr (
   reg [W_TAG-1:0] cpr_tag_pipe[1:DEPTH];
   reg [1:0] cpr_format_pipe[1:DEPTH];
   reg [W_CPR_A-1:0] cpr_size_pipe[1:DEPTH];
+  reg [CPR_W-1:0] cpr_mask_pipe[1:DEPTH];
+  reg cpr_refine_pipe[1:DEPTH];
+  wire [W_SYM_BUS-1:0] cpr_pcpe_x;
+  wire [W_SYM_BUS-1:0] cpr_pcpe_y;
   reg [W_LINE_ADDR-1:0] cpr_line_wr_addr;
   wire [W_LINE_ADDR-1:0] cpr_line_rd_addr;
   wire [W_LINE-1:0] cpr_line_out;
   wire [W_SYM_BUS-1:0] cpr_line_x;
   wire [W_SYM_BUS-1:0] cpr_line_y;
   wire [W_PH_BUS-1:0] cpr_line_ph;
-  // Only sub-block 0 phases leave the unit, and the error phasor uses the top 10 bits of theta
+  // Only sub-block 0 phases leave the unit, and the error phasor uses the top 10 bits of theta.
+  // The last pass leaves its line outputs unread, and the EVM and error lanes each use half a slicer.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*(PASSES+1)*W_SYM_BUS-1:0] cpr_line_chain;
+  wire [2*(PASSES+1)*W_SUB_PH-1:0] cpr_phase_chain;
+  wire [2*(PASSES+1)*W_SYM_BUS-1:0] cpr_pass_chain;
+  wire [2*PASSES*W_SUB_PH-1:0] cpr_pass_phase;
+  wire [G*W_ERR*2-1:0] cpr_evm_unused_x;
+  wire [G*W_ERR*2-1:0] cpr_evm_unused_y;
+  wire [2*G*W_POWER-1:0] cpr_err_unused_x;
+  wire [2*G*W_POWER-1:0] cpr_err_unused_y;
   wire [SUB_BLOCKS*W_PH-1:0] cpr_sub_phase_x;
   wire [SUB_BLOCKS*W_PH-1:0] cpr_sub_phase_y;
   wire [SUB_BLOCKS*16-1:0] cpr_cos_x;
@@ -116,6 +134,7 @@ module msl_cpr (
       .reg_stg_cfg(reg_stg_cfg),
       .blk_format (cpr_blk_format),
       .blk_size   (cpr_blk_size),
+      .blk_refine (cpr_blk_refine),
       .mask_s1    (cpr_mask_s1),
       .mask_s2    (cpr_mask_s2),
       .limit_s2   (cpr_limit_s2),
@@ -130,15 +149,21 @@ module msl_cpr (
         cpr_tag_pipe[stage] <= {W_TAG{1'b0}};
         cpr_format_pipe[stage] <= FMT_QPSK;
         cpr_size_pipe[stage] <= {W_CPR_A{1'b0}};
+        cpr_mask_pipe[stage] <= {CPR_W{1'b0}};
+        cpr_refine_pipe[stage] <= 1'b0;
       end
     end else begin
       cpr_tag_pipe[1] <= frq_tag;
       cpr_format_pipe[1] <= cpr_blk_format;
       cpr_size_pipe[1] <= cpr_blk_size;
+      cpr_mask_pipe[1] <= cpr_mask_s1;
+      cpr_refine_pipe[1] <= cpr_blk_refine;
       for (stage = 2; stage <= DEPTH; stage = stage + 1) begin
         cpr_tag_pipe[stage] <= cpr_tag_pipe[stage-1];
         cpr_format_pipe[stage] <= cpr_format_pipe[stage-1];
         cpr_size_pipe[stage] <= cpr_size_pipe[stage-1];
+        cpr_mask_pipe[stage] <= cpr_mask_pipe[stage-1];
+        cpr_refine_pipe[stage] <= cpr_refine_pipe[stage-1];
       end
     end
   end
@@ -222,8 +247,8 @@ module msl_cpr (
           .in_im (cpr_line_x[(2*lane+1)*W_SYM+:W_SYM]),
           .cosine(cpr_cos_x[SUB*16+:16]),
           .sine  (cpr_sin_x[SUB*16+:16]),
-          .out_re(cpr_x[2*lane*W_SYM+:W_SYM]),
-          .out_im(cpr_x[(2*lane+1)*W_SYM+:W_SYM])
+          .out_re(cpr_pcpe_x[2*lane*W_SYM+:W_SYM]),
+          .out_im(cpr_pcpe_x[(2*lane+1)*W_SYM+:W_SYM])
       );
 
       msl_rotate #(
@@ -236,15 +261,58 @@ module msl_cpr (
           .in_im (cpr_line_y[(2*lane+1)*W_SYM+:W_SYM]),
           .cosine(cpr_cos_y[SUB*16+:16]),
           .sine  (cpr_sin_y[SUB*16+:16]),
-          .out_re(cpr_y[2*lane*W_SYM+:W_SYM]),
-          .out_im(cpr_y[(2*lane+1)*W_SYM+:W_SYM])
+          .out_re(cpr_pcpe_y[2*lane*W_SYM+:W_SYM]),
+          .out_im(cpr_pcpe_y[(2*lane+1)*W_SYM+:W_SYM])
       );
     end
   endgenerate
 
+  // Refinement passes, each fed by the estimator stage or the pass before
+  assign cpr_line_chain[0+:W_SYM_BUS] = cpr_line_x;
+  assign cpr_line_chain[(PASSES+1)*W_SYM_BUS+:W_SYM_BUS] = cpr_line_y;
+  assign cpr_phase_chain[0+:W_SUB_PH] = cpr_sub_phase_x;
+  assign cpr_phase_chain[(PASSES+1)*W_SUB_PH+:W_SUB_PH] = cpr_sub_phase_y;
+  assign cpr_pass_chain[0+:W_SYM_BUS] = cpr_pcpe_x;
+  assign cpr_pass_chain[(PASSES+1)*W_SYM_BUS+:W_SYM_BUS] = cpr_pcpe_y;
+
+  genvar pol;
+  genvar pass;
+
+  generate
+    for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
+      for (pass = 0; pass < PASSES; pass = pass + 1) begin : g_pass
+        localparam integer FIRST = STAGE_PCPE + pass * L_REF;
+        localparam integer LINK = pol * (PASSES + 1) + pass;
+
+        msl_cpr_refine u_refine (
+            .clk           (clk),
+            .rst_n         (rst_n),
+            .line_sym      (cpr_line_chain[LINK*W_SYM_BUS+:W_SYM_BUS]),
+            .line_phase    (cpr_phase_chain[LINK*W_SUB_PH+:W_SUB_PH]),
+            .line_mask     (cpr_mask_pipe[FIRST-2]),
+            .line_enable   (cpr_refine_pipe[FIRST-2]),
+            .prev_sym      (cpr_pass_chain[LINK*W_SYM_BUS+:W_SYM_BUS]),
+            .decide_format (cpr_format_pipe[FIRST]),
+            .decide_enable (cpr_refine_pipe[FIRST]),
+            .product_enable(cpr_refine_pipe[FIRST+1]),
+            .sum_valid     (cpr_tag_pipe[FIRST+7][TAG_VALID]),
+            .sum_epoch     (cpr_tag_pipe[FIRST+7][TAG_EPOCH]),
+            .sum_size      (cpr_size_pipe[FIRST+7]),
+            .correct_enable(cpr_refine_pipe[FIRST+21+LOOKAHEAD]),
+            .next_sym      (cpr_line_chain[(LINK+1)*W_SYM_BUS+:W_SYM_BUS]),
+            .next_phase    (cpr_phase_chain[(LINK+1)*W_SUB_PH+:W_SUB_PH]),
+            .pass_sym      (cpr_pass_chain[(LINK+1)*W_SYM_BUS+:W_SYM_BUS]),
+            .pass_phase    (cpr_pass_phase[(pol*PASSES+pass)*W_SUB_PH+:W_SUB_PH])
+        );
+      end
+    end
+  endgenerate
+
+  assign cpr_x = cpr_pass_chain[PASSES*W_SYM_BUS+:W_SYM_BUS];
+  assign cpr_y = cpr_pass_chain[(2*PASSES+1)*W_SYM_BUS+:W_SYM_BUS];
   assign cpr_tag = cpr_tag_pipe[STAGE_OUT];
 
-  // Sub-block 0 phase for readback and the error path
+  // Sub-block 0 phase for the error path
   always @(posedge clk) begin
     cpr_phase_x_s1 <= cpr_sub_phase_x[W_PH-1:0];
     cpr_phase_y_s1 <= cpr_sub_phase_y[W_PH-1:0];
@@ -254,8 +322,8 @@ module msl_cpr (
     cpr_ph_s2 <= cpr_ph_s1;
   end
 
-  assign cpr_phase_x = cpr_phase_x_s2;
-  assign cpr_phase_y = cpr_phase_y_s2;
+  assign cpr_phase_x = cpr_pass_phase[(PASSES-1)*W_SUB_PH+:W_PH];
+  assign cpr_phase_y = cpr_pass_phase[(2*PASSES-1)*W_SUB_PH+:W_PH];
 
   // Total phase of each error lane and its phasor
   generate
@@ -289,18 +357,49 @@ module msl_cpr (
     end
   endgenerate
 
-  // Decisions, error and EVM terms
+  // Decisions and error of the estimator stage
   generate
     for (lane = 0; lane < G; lane = lane + 1) begin : g_slice
+      msl_cpr_slicer u_slicer_x (
+          .clk      (clk),
+          .sym_re   (cpr_pcpe_x[2*lane*W_SYM+:W_SYM]),
+          .sym_im   (cpr_pcpe_x[(2*lane+1)*W_SYM+:W_SYM]),
+          .format   (cpr_format_pipe[STAGE_PCPE]),
+          .cosine   (cpr_err_phasor_x_s4[lane*32+:16]),
+          .sine     (cpr_err_phasor_x_s4[lane*32+16+:16]),
+          .err_re   (cpr_err_x[2*lane*W_ERR+:W_ERR]),
+          .err_im   (cpr_err_x[(2*lane+1)*W_ERR+:W_ERR]),
+          .err_power(cpr_err_unused_x[2*lane*W_POWER+:W_POWER]),
+          .ref_power(cpr_err_unused_x[(2*lane+1)*W_POWER+:W_POWER])
+      );
+
+      msl_cpr_slicer u_slicer_y (
+          .clk      (clk),
+          .sym_re   (cpr_pcpe_y[2*lane*W_SYM+:W_SYM]),
+          .sym_im   (cpr_pcpe_y[(2*lane+1)*W_SYM+:W_SYM]),
+          .format   (cpr_format_pipe[STAGE_PCPE]),
+          .cosine   (cpr_err_phasor_y_s4[lane*32+:16]),
+          .sine     (cpr_err_phasor_y_s4[lane*32+16+:16]),
+          .err_re   (cpr_err_y[2*lane*W_ERR+:W_ERR]),
+          .err_im   (cpr_err_y[(2*lane+1)*W_ERR+:W_ERR]),
+          .err_power(cpr_err_unused_y[2*lane*W_POWER+:W_POWER]),
+          .ref_power(cpr_err_unused_y[(2*lane+1)*W_POWER+:W_POWER])
+      );
+    end
+  endgenerate
+
+  // Decisions and EVM terms of the output
+  generate
+    for (lane = 0; lane < G; lane = lane + 1) begin : g_evm
       msl_cpr_slicer u_slicer_x (
           .clk      (clk),
           .sym_re   (cpr_x[2*lane*W_SYM+:W_SYM]),
           .sym_im   (cpr_x[(2*lane+1)*W_SYM+:W_SYM]),
           .format   (cpr_format_pipe[STAGE_OUT]),
-          .cosine   (cpr_err_phasor_x_s4[lane*32+:16]),
-          .sine     (cpr_err_phasor_x_s4[lane*32+16+:16]),
-          .err_re   (cpr_err_x[2*lane*W_ERR+:W_ERR]),
-          .err_im   (cpr_err_x[(2*lane+1)*W_ERR+:W_ERR]),
+          .cosine   (16'sd0),
+          .sine     (16'sd0),
+          .err_re   (cpr_evm_unused_x[2*lane*W_ERR+:W_ERR]),
+          .err_im   (cpr_evm_unused_x[(2*lane+1)*W_ERR+:W_ERR]),
           .err_power(cpr_err_power_x[lane*W_POWER+:W_POWER]),
           .ref_power(cpr_ref_power_x[lane*W_POWER+:W_POWER])
       );
@@ -310,10 +409,10 @@ module msl_cpr (
           .sym_re   (cpr_y[2*lane*W_SYM+:W_SYM]),
           .sym_im   (cpr_y[(2*lane+1)*W_SYM+:W_SYM]),
           .format   (cpr_format_pipe[STAGE_OUT]),
-          .cosine   (cpr_err_phasor_y_s4[lane*32+:16]),
-          .sine     (cpr_err_phasor_y_s4[lane*32+16+:16]),
-          .err_re   (cpr_err_y[2*lane*W_ERR+:W_ERR]),
-          .err_im   (cpr_err_y[(2*lane+1)*W_ERR+:W_ERR]),
+          .cosine   (16'sd0),
+          .sine     (16'sd0),
+          .err_re   (cpr_evm_unused_y[2*lane*W_ERR+:W_ERR]),
+          .err_im   (cpr_evm_unused_y[(2*lane+1)*W_ERR+:W_ERR]),
           .err_power(cpr_err_power_y[lane*W_POWER+:W_POWER]),
           .ref_power(cpr_ref_power_y[lane*W_POWER+:W_POWER])
       );

@@ -7,6 +7,7 @@ module msl_cpr_ctrl (
     reg_stg_cfg,
     blk_format,
     blk_size,
+    blk_refine,
     mask_s1,
     mask_s2,
     limit_s2,
@@ -28,6 +29,7 @@ module msl_cpr_ctrl (
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [1:0] blk_format;
   output wire [W_CPR_A-1:0] blk_size;
+  output wire blk_refine;
   output wire [CPR_W-1:0] mask_s1;
   output reg [CPR_W-1:0] mask_s2;
   output reg [CPR_W-1:0] limit_s2;
@@ -84,6 +86,9 @@ module msl_cpr_ctrl (
       format_s1     <= blk_format;
     end
   end
+
+  // Refine 32QAM and 64QAM
+  assign blk_refine = (blk_format == FMT_QAM32) || (blk_format == FMT_QAM64);
 
   // Masks for the block entering each stage
   assign mask_s1 = {CPR_W{1'b1}} << cleared_bits(blk_format);
