@@ -579,6 +579,12 @@ void msl_cpr_destroy(msl_cpr_model_t *model);
 void msl_cpr_step(msl_cpr_model_t *model, const msl_cpr_in_t *in, msl_cpr_out_t *out);
 void msl_cpr_peek(const msl_cpr_model_t *model, int rst_n, msl_cpr_out_t *out);
 
+/* L_CPR of build P, 79 + 3D */
+int msl_cpr_latency(int p);
+
+/* PCPE phase of sub-block 0 of the block now on cpr_x (pol 0) or cpr_y (pol 1), before the passes */
+int msl_cpr_pcpe_phase(const msl_cpr_model_t *model, int pol);
+
 /* Frame sync and slip correction */
 typedef struct {
   int rst_n;

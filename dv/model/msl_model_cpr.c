@@ -5,12 +5,15 @@
 #include "msl_model.h"
 #include "msl_model_dpi.h"
 
-#define CPR_BASE_LATENCY 27
-#define CPR_ERR_EXTRA 4
+#define CPR_PCPE_LATENCY 27
+#define CPR_PASS_LATENCY 26
+#define CPR_ERR_LATENCY 31
 #define CPR_EVM_EXTRA 8
 #define CPR_CORDIC_ITERATIONS 10
-#define CPR_RING 16
-#define CPR_QUEUE_MAX (CPR_BASE_LATENCY + CPR_EVM_EXTRA)
+#define CPR_CORRECTION_MAX 8191
+#define CPR_RING 32
+#define CPR_SUB_MAX (MSL_P_MAX / MSL_SUB_LEN)
+#define CPR_QUEUE_MAX (CPR_PCPE_LATENCY + 2 * CPR_PASS_LATENCY + CPR_EVM_EXTRA)
 
 typedef struct {
   int tag;
@@ -19,8 +22,11 @@ typedef struct {
   int x[2 * MSL_P_MAX];
   int y[2 * MSL_P_MAX];
   int ph[MSL_G];
-  int64_t psum[2][MSL_P_MAX / MSL_SUB_LEN];
-  int64_t qsum[2][MSL_P_MAX / MSL_SUB_LEN];
+  int64_t psum[2][CPR_SUB_MAX];
+  int64_t qsum[2][CPR_SUB_MAX];
+  int phase[3][2][CPR_SUB_MAX];
+  int64_t asum[2][2][CPR_SUB_MAX];
+  int64_t bsum[2][2][CPR_SUB_MAX];
 } cpr_block_t;
 
 typedef struct {
@@ -29,6 +35,7 @@ typedef struct {
   int cpr_tag;
   int cpr_phase_x;
   int cpr_phase_y;
+  int pcpe_phase[2];
 } cpr_sym_t;
 
 typedef struct {
@@ -79,6 +86,8 @@ msl_cpr_model_t *msl_cpr_create(int p) {
 
 void msl_cpr_destroy(msl_cpr_model_t *model) { free(model); }
 
+int msl_cpr_latency(int p) { return CPR_PCPE_LATENCY + 2 * CPR_PASS_LATENCY + 3 * (4 / (p / MSL_SUB_LEN)); }
+
 static void cpr_reset(msl_cpr_model_t *model) {
   msl_geom_t geom = model->geom;
   int ahead = model->ahead;
@@ -105,43 +114,42 @@ void msl_cpr_peek(const msl_cpr_model_t *model, int rst_n, msl_cpr_out_t *out) {
   out->cpr_evm_valid = model->evm_out.valid;
 }
 
+int msl_cpr_pcpe_phase(const msl_cpr_model_t *model, int pol) {
+  return model->sym_out.pcpe_phase[pol & 1];
+}
+
 static int sat_bits(int64_t value, int bits) { return (int)msl_sat(value, bits); }
 
-/* Masked and scaled estimator input of one symbol */
-static void estimator_input(const msl_cpr_model_t *model, int fmt, int u_in, int v_in, int *u_out,
-                            int *v_out) {
+/* Truncate and mask one part to the estimator word */
+static int masked_part(const msl_cpr_model_t *model, int fmt, int part) {
   int w = model->geom.cpr_w;
   int e = cpr_effective[fmt] < w ? cpr_effective[fmt] : w;
   int low = w - e;
   int most_negative = -(1 << (w - 1));
-  int limit = (w == 9) ? cpr_limit9[fmt] : cpr_limit9[fmt] / 2;
-  int parts[2];
-  int k, mag_u, mag_v, big, small;
+  int t = part >> (10 - w);
+  t &= ~((1 << low) - 1);
+  if (t == most_negative) t = most_negative + (1 << low);
+  return t;
+}
 
-  parts[0] = u_in;
-  parts[1] = v_in;
-  for (k = 0; k < 2; k++) {
-    int t = parts[k] >> (10 - w);
-    t &= ~((1 << low) - 1);
-    if (t == most_negative) t = most_negative + (1 << low);
-    parts[k] = t;
-  }
+/* Masked and lifted estimator input of one symbol */
+static void estimator_input(const msl_cpr_model_t *model, int fmt, int u_in, int v_in, int *u_out,
+                            int *v_out) {
+  int limit = (model->geom.cpr_w == 9) ? cpr_limit9[fmt] : cpr_limit9[fmt] / 2;
+  int u = masked_part(model, fmt, u_in);
+  int v = masked_part(model, fmt, v_in);
+  int mag_u = u < 0 ? -u : u;
+  int mag_v = v < 0 ? -v : v;
+  int big = mag_u > mag_v ? mag_u : mag_v;
+  int small = mag_u > mag_v ? mag_v : mag_u;
 
-  /* Lift the inner ring */
-  mag_u = parts[0] < 0 ? -parts[0] : parts[0];
-  mag_v = parts[1] < 0 ? -parts[1] : parts[1];
-  big = mag_u > mag_v ? mag_u : mag_v;
-  small = mag_u > mag_v ? mag_v : mag_u;
+  /* Lift the inner ring, never clamped */
   if (big + (small >> 1) < limit) {
-    int top = (1 << (w - 1)) - (1 << low);
-    for (k = 0; k < 2; k++) {
-      parts[k] *= 1 << cpr_shift[fmt];
-      if (parts[k] > top) parts[k] = top;
-      if (parts[k] < -top) parts[k] = -top;
-    }
+    u *= 1 << cpr_shift[fmt];
+    v *= 1 << cpr_shift[fmt];
   }
-  *u_out = parts[0];
-  *v_out = parts[1];
+  *u_out = u;
+  *v_out = v;
 }
 
 /* Sub-block sums of the covariance terms */
@@ -167,9 +175,12 @@ static void block_sums(const msl_cpr_model_t *model, cpr_block_t *blk) {
   }
 }
 
-static const cpr_block_t *ring_block(const msl_cpr_model_t *model, long long index) {
+static cpr_block_t *ring_block(msl_cpr_model_t *model, long long index) {
   static cpr_block_t empty;
-  if (index < 0 || index > model->count) return &empty;
+  if (index < 0 || index > model->count) {
+    memset(&empty, 0, sizeof(empty));
+    return &empty;
+  }
   return &model->ring[index % CPR_RING];
 }
 
@@ -182,104 +193,199 @@ static int decide_coord(int value, int grid, int max_coord) {
   return n;
 }
 
-/* Phase, derotation, decisions and error of one block */
-static void cpr_decide(msl_cpr_model_t *model, long long index, cpr_sym_t *sym, cpr_err_t *err,
-                       cpr_evm_t *evm) {
-  const cpr_block_t *blk = ring_block(model, index);
-  int subs = model->geom.sub_blocks;
-  int p = model->geom.p;
-  int tag = blk->tag;
-  int valid = (tag >> MSL_TAG_VALID) & 1;
-  int epoch = (tag >> MSL_TAG_EPOCH) & 1;
-  int fmt = blk->fmt;
+/* Decision coordinates of one symbol on the grid of its format */
+static void decide(int fmt, int re, int im, int *n_re, int *n_im) {
   int grid = cpr_grid[fmt];
+  *n_re = decide_coord(re, grid, cpr_max_coord[fmt]);
+  *n_im = decide_coord(im, grid, cpr_max_coord[fmt]);
+
+  /* Move a missing 32QAM corner to the nearer point */
+  if (fmt == MSL_FMT_QAM32 && (*n_re == 5 || *n_re == -5) && (*n_im == 5 || *n_im == -5)) {
+    int mag_re = re < 0 ? -re : re, mag_im = im < 0 ? -im : im;
+    if (mag_re >= mag_im)
+      *n_im = *n_im > 0 ? 3 : -3;
+    else
+      *n_re = *n_re > 0 ? 3 : -3;
+  }
+}
+
+static void derotate(int u, int v, int phase, int *re, int *im) {
+  int c, s;
+  msl_sine_point(phase >> 6, &c, &s);
+  *re = sat_bits(((int64_t)u * c + (int64_t)v * s + 8192) >> 14, 10);
+  *im = sat_bits(((int64_t)v * c - (int64_t)u * s + 8192) >> 14, 10);
+}
+
+static int pass_enabled(int fmt) { return fmt == MSL_FMT_QAM32 || fmt == MSL_FMT_QAM64; }
+
+/* Window sums of sub-block j of block index, stage 0 for the PCPE terms, 1 or 2 for a pass */
+static void window_sums(msl_cpr_model_t *model, long long index, int j, int pol, int stage,
+                        int64_t *sum_x, int64_t *sum_y) {
+  int subs = model->geom.sub_blocks;
+  const cpr_block_t *blk = ring_block(model, index);
+  int valid = (blk->tag >> MSL_TAG_VALID) & 1;
+  int epoch = (blk->tag >> MSL_TAG_EPOCH) & 1;
+  int n = blk->window;
+  int before = (n - 1) >> 1, after = n >> 1;
+  long long global = index * subs + j;
+  long long i;
+
+  *sum_x = 0;
+  *sum_y = 0;
+  for (i = global - before; i <= global + after; i++) {
+    const cpr_block_t *member;
+    int slot;
+    if (i < 0) continue;
+    member = ring_block(model, i / subs);
+    slot = (int)(i % subs);
+    if (((member->tag >> MSL_TAG_EPOCH) & 1) != epoch) continue;
+    if (((member->tag >> MSL_TAG_VALID) & 1) != valid) continue;
+    if (stage == 0) {
+      *sum_x += member->psum[pol][slot];
+      *sum_y += member->qsum[pol][slot];
+    } else {
+      *sum_x += member->asum[stage - 1][pol][slot];
+      *sum_y += member->bsum[stage - 1][pol][slot];
+    }
+  }
+}
+
+/* Correlation of the inputs with the decisions after one stage, for the next pass */
+static void pass_sums(msl_cpr_model_t *model, cpr_block_t *blk, int stage) {
+  int enabled = pass_enabled(blk->fmt);
+  int pol, j, lane;
+  for (pol = 0; pol < 2; pol++) {
+    const int *bus = pol ? blk->y : blk->x;
+    for (j = 0; j < model->geom.sub_blocks; j++) {
+      int phase = blk->phase[stage][pol][j];
+      int64_t sum_a = 0, sum_b = 0;
+      for (lane = MSL_SUB_LEN * j; lane < MSL_SUB_LEN * (j + 1) && enabled; lane++) {
+        int u = bus[2 * lane], v = bus[2 * lane + 1];
+        int re, im, n_re, n_im;
+        int t_re = masked_part(model, blk->fmt, u);
+        int t_im = masked_part(model, blk->fmt, v);
+        derotate(u, v, phase, &re, &im);
+        decide(blk->fmt, re, im, &n_re, &n_im);
+        sum_a += t_re * n_re + t_im * n_im;
+        sum_b += t_im * n_re - t_re * n_im;
+      }
+      blk->asum[stage][pol][j] = sum_a;
+      blk->bsum[stage][pol][j] = sum_b;
+    }
+  }
+}
+
+/* PCPE phase, unwrapping and the equalizer error of one block */
+static void cpr_pcpe(msl_cpr_model_t *model, long long index, cpr_err_t *err) {
+  cpr_block_t *blk = ring_block(model, index);
+  int subs = model->geom.sub_blocks;
+  int valid = (blk->tag >> MSL_TAG_VALID) & 1;
+  int fmt = blk->fmt;
   int pol, j, lane;
 
-  memset(sym, 0, sizeof(*sym));
   memset(err, 0, sizeof(*err));
-  memset(evm, 0, sizeof(*evm));
-  sym->cpr_tag = tag;
   err->valid = valid;
-  evm->valid = valid;
 
   for (pol = 0; pol < 2; pol++) {
     const int *bus = pol ? blk->y : blk->x;
-    int *dst = pol ? sym->cpr_y : sym->cpr_x;
     int *err_bus = pol ? err->err_y : err->err_x;
     int raw_prev = model->unwrap_raw[pol];
     int quad = model->unwrap_quad[pol];
-    int phase0 = 0;
-    uint32_t err_power = 0, ref_power = 0;
 
     for (j = 0; j < subs; j++) {
-      long long global = index * subs + j;
-      int n = blk->window;
-      int before = (n - 1) >> 1, after = n >> 1;
-      int64_t sum_x = 0, sum_y = 0;
-      long long i;
-      int angle, raw, diff, phase, c, s;
-
-      /* Window sums over sub-blocks of the same epoch and validity */
-      for (i = global - before; i <= global + after; i++) {
-        const cpr_block_t *member = ring_block(model, i >= 0 ? i / subs : -1);
-        int member_tag = member->tag;
-        if (i < 0) continue;
-        if (((member_tag >> MSL_TAG_EPOCH) & 1) != epoch) continue;
-        if (((member_tag >> MSL_TAG_VALID) & 1) != valid) continue;
-        sum_x += member->psum[pol][i % subs];
-        sum_y += member->qsum[pol][i % subs];
-      }
+      int64_t sum_x, sum_y;
+      int raw, diff;
 
       /* Raw phase and unwrapping */
-      angle = msl_cordic_angle(sum_x, sum_y, CPR_CORDIC_ITERATIONS);
-      raw = angle >> 4;
+      window_sums(model, index, j, pol, 0, &sum_x, &sum_y);
+      raw = msl_cordic_angle(sum_x, sum_y, CPR_CORDIC_ITERATIONS) >> 4;
       diff = raw - raw_prev;
       if (diff >= 8192)
         quad = (quad + 3) & 3;
       else if (diff < -8192)
         quad = (quad + 1) & 3;
-      phase = (raw + 8192 + 16384 * quad) & 0xffff;
+      blk->phase[0][pol][j] = (raw + 8192 + 16384 * quad) & 0xffff;
       raw_prev = raw;
-      if (j == 0) phase0 = phase;
-
-      /* Derotate the sub-block */
-      msl_sine_point(phase >> 6, &c, &s);
-      for (lane = MSL_SUB_LEN * j; lane < MSL_SUB_LEN * (j + 1); lane++) {
-        int u = bus[2 * lane], v = bus[2 * lane + 1];
-        dst[2 * lane] = sat_bits(((int64_t)u * c + (int64_t)v * s + 8192) >> 14, 10);
-        dst[2 * lane + 1] = sat_bits(((int64_t)v * c - (int64_t)u * s + 8192) >> 14, 10);
-      }
     }
     if (valid) {
       model->unwrap_raw[pol] = raw_prev;
       model->unwrap_quad[pol] = quad;
     }
-    if (pol == 0)
-      sym->cpr_phase_x = phase0;
-    else
-      sym->cpr_phase_y = phase0;
 
-    /* Decisions and error for the gradient lanes */
-    for (lane = 0; lane < MSL_G && lane < p; lane++) {
-      int re = dst[2 * lane], im = dst[2 * lane + 1];
-      int n_re = decide_coord(re, grid, cpr_max_coord[fmt]);
-      int n_im = decide_coord(im, grid, cpr_max_coord[fmt]);
-      int d_re, d_im, e_re, e_im, c, s;
-      int theta = (blk->ph[lane] + phase0) & 0xffff;
-      if (fmt == MSL_FMT_QAM32 && (n_re == 5 || n_re == -5) && (n_im == 5 || n_im == -5)) {
-        int mag_re = re < 0 ? -re : re, mag_im = im < 0 ? -im : im;
-        if (mag_re >= mag_im)
-          n_im = n_im > 0 ? 3 : -3;
-        else
-          n_re = n_re > 0 ? 3 : -3;
-      }
-      d_re = grid * n_re;
-      d_im = grid * n_im;
-      e_re = re - d_re;
-      e_im = im - d_im;
+    /* Error of the gradient lanes in the equalizer frame */
+    for (lane = 0; lane < MSL_G && lane < model->geom.p; lane++) {
+      int re, im, n_re, n_im, e_re, e_im, c, s;
+      int theta = (blk->ph[lane] + blk->phase[0][pol][0]) & 0xffff;
+      derotate(bus[2 * lane], bus[2 * lane + 1], blk->phase[0][pol][0], &re, &im);
+      decide(fmt, re, im, &n_re, &n_im);
+      e_re = re - cpr_grid[fmt] * n_re;
+      e_im = im - cpr_grid[fmt] * n_im;
       msl_sine_point(theta >> 6, &c, &s);
       err_bus[2 * lane] = sat_bits(((int64_t)e_re * c - (int64_t)e_im * s + 8192) >> 14, 12);
       err_bus[2 * lane + 1] = sat_bits(((int64_t)e_re * s + (int64_t)e_im * c + 8192) >> 14, 12);
+    }
+  }
+  pass_sums(model, blk, 0);
+}
+
+/* One refinement pass, stage 1 or 2, measured from the PCPE phase */
+static void cpr_pass(msl_cpr_model_t *model, long long index, int stage) {
+  cpr_block_t *blk = ring_block(model, index);
+  int pol, j;
+  for (pol = 0; pol < 2; pol++) {
+    for (j = 0; j < model->geom.sub_blocks; j++) {
+      int base = blk->phase[0][pol][j];
+      int correction = 0;
+      int64_t sum_x, sum_y;
+      window_sums(model, index, j, pol, stage, &sum_x, &sum_y);
+      if (pass_enabled(blk->fmt) && (sum_x != 0 || sum_y != 0)) {
+        int angle = msl_cordic_angle(sum_x, sum_y, CPR_CORDIC_ITERATIONS);
+        correction = (int)msl_wrap((int64_t)(angle >> 2) - base, 16);
+        if (correction > CPR_CORRECTION_MAX) correction = CPR_CORRECTION_MAX;
+        if (correction < -CPR_CORRECTION_MAX) correction = -CPR_CORRECTION_MAX;
+      }
+      blk->phase[stage][pol][j] = (base + correction) & 0xffff;
+    }
+  }
+  if (stage == 1) pass_sums(model, blk, 1);
+}
+
+/* Output symbols, phase and EVM sums after the second pass */
+static void cpr_output(msl_cpr_model_t *model, long long index, cpr_sym_t *sym, cpr_evm_t *evm) {
+  const cpr_block_t *blk = ring_block(model, index);
+  int fmt = blk->fmt;
+  int pol, j, lane;
+
+  memset(sym, 0, sizeof(*sym));
+  memset(evm, 0, sizeof(*evm));
+  sym->cpr_tag = blk->tag;
+  evm->valid = (blk->tag >> MSL_TAG_VALID) & 1;
+
+  for (pol = 0; pol < 2; pol++) {
+    const int *bus = pol ? blk->y : blk->x;
+    int *dst = pol ? sym->cpr_y : sym->cpr_x;
+    uint32_t err_power = 0, ref_power = 0;
+
+    /* Derotate by the second pass phase */
+    for (j = 0; j < model->geom.sub_blocks; j++)
+      for (lane = MSL_SUB_LEN * j; lane < MSL_SUB_LEN * (j + 1); lane++)
+        derotate(bus[2 * lane], bus[2 * lane + 1], blk->phase[2][pol][j], &dst[2 * lane],
+                 &dst[2 * lane + 1]);
+    sym->pcpe_phase[pol] = blk->phase[0][pol][0];
+    if (pol == 0)
+      sym->cpr_phase_x = blk->phase[2][0][0];
+    else
+      sym->cpr_phase_y = blk->phase[2][1][0];
+
+    /* EVM of the output gradient lanes */
+    for (lane = 0; lane < MSL_G && lane < model->geom.p; lane++) {
+      int re = dst[2 * lane], im = dst[2 * lane + 1];
+      int n_re, n_im, d_re, d_im, e_re, e_im;
+      decide(fmt, re, im, &n_re, &n_im);
+      d_re = cpr_grid[fmt] * n_re;
+      d_im = cpr_grid[fmt] * n_im;
+      e_re = re - d_re;
+      e_im = im - d_im;
       err_power += (uint32_t)(e_re * e_re + e_im * e_im);
       ref_power += (uint32_t)(d_re * d_re + d_im * d_im);
     }
@@ -295,13 +401,15 @@ static void cpr_decide(msl_cpr_model_t *model, long long index, cpr_sym_t *sym, 
 
 void msl_cpr_step(msl_cpr_model_t *model, const msl_cpr_in_t *in, msl_cpr_out_t *out) {
   int p = model->geom.p;
+  int ahead = model->ahead;
   cpr_block_t *blk;
   cpr_sym_t sym;
   cpr_err_t err;
   cpr_evm_t evm;
-  int sym_len = CPR_BASE_LATENCY - 1;
-  int err_len = CPR_BASE_LATENCY + CPR_ERR_EXTRA - 1;
-  int evm_len = CPR_BASE_LATENCY + CPR_EVM_EXTRA - 1;
+  int sym_len = CPR_PCPE_LATENCY + 2 * CPR_PASS_LATENCY - 1;
+  int err_len = CPR_ERR_LATENCY - 1;
+  int evm_len = sym_len + CPR_EVM_EXTRA;
+  long long now;
 
   msl_cpr_peek(model, in->rst_n, out);
   if (!in->rst_n) {
@@ -316,7 +424,8 @@ void msl_cpr_step(msl_cpr_model_t *model, const msl_cpr_in_t *in, msl_cpr_out_t 
   }
 
   /* Store the block with its own settings and sums */
-  blk = &model->ring[model->count % CPR_RING];
+  now = model->count;
+  blk = &model->ring[now % CPR_RING];
   memset(blk, 0, sizeof(*blk));
   blk->tag = in->frq_tag;
   blk->fmt = model->fmt;
@@ -326,13 +435,15 @@ void msl_cpr_step(msl_cpr_model_t *model, const msl_cpr_in_t *in, msl_cpr_out_t 
   memcpy(blk->ph, in->frq_ph, sizeof(blk->ph));
   block_sums(model, blk);
 
-  /* Decide the block whose window is now complete */
-  if (model->count >= model->ahead)
-    cpr_decide(model, model->count - model->ahead, &sym, &err, &evm);
-  else {
-    memset(&sym, 0, sizeof(sym));
-    memset(&err, 0, sizeof(err));
-    memset(&evm, 0, sizeof(evm));
+  /* Each stage runs once the window of its block is complete in the stage before */
+  memset(&sym, 0, sizeof(sym));
+  memset(&err, 0, sizeof(err));
+  memset(&evm, 0, sizeof(evm));
+  if (now >= ahead) cpr_pcpe(model, now - ahead, &err);
+  if (now >= 2 * ahead) cpr_pass(model, now - 2 * ahead, 1);
+  if (now >= 3 * ahead) {
+    cpr_pass(model, now - 3 * ahead, 2);
+    cpr_output(model, now - 3 * ahead, &sym, &evm);
   }
   model->count++;
 
@@ -354,6 +465,10 @@ extern "C" {
 #endif
 
 void *msl_cpr_model_new(int p) { return msl_cpr_create(p); }
+
+int msl_cpr_model_pcpe_phase(void *handle, int pol) {
+  return msl_cpr_pcpe_phase((const msl_cpr_model_t *)handle, pol);
+}
 
 void msl_cpr_model_step(void *handle, int rst_n, const svOpenArrayHandle frq_x,
                         const svOpenArrayHandle frq_y, int frq_tag, const svOpenArrayHandle frq_ph,

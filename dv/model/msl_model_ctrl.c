@@ -187,7 +187,7 @@ msl_ctrl_model_t *msl_ctrl_create(int p) {
   model->l_ing = 11;
   model->l_tim = 9;
   l_cdc = ctrl_latency_cdc(p);
-  l_cpr = 27 + 4 / model->geom.sub_blocks;
+  l_cpr = 79 + 3 * (4 / model->geom.sub_blocks);
   model->k_frm = l_cdc + l_eq + l_frq + l_cpr + l_frm;
   model->l_pipe = model->l_ing + model->l_tim + model->k_frm + l_dmp;
   model->align_min = model->l_tim + 2;

@@ -4,7 +4,7 @@ localparam int LOCKED_STEP = 9;
 
 // ADC-to-LLR latency L of the interface specification, counted from the ADC block that holds
 // the last symbol of an output block once the ingest, NCO and bank delays have moved it
-localparam int SPEC_LATENCY = P == 128 ? 134 : (P == 64 ? 129 : 125);
+localparam int SPEC_LATENCY = P == 128 ? 188 : 185;
 int spec_latency = SPEC_LATENCY;
 
 // Common skew of every lane in samples. The ingest delays each lane by its skew plus one fixed

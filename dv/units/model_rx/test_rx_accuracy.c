@@ -19,7 +19,7 @@
 #define RXA_MAX_PENALTY_DB 0.3
 #define RXA_POINTS 11
 #define RXA_STEP_DB 0.5
-#define RXA_FLUSH_BLOCKS 96
+#define RXA_FLUSH_BLOCKS 160
 #define RXA_SPAN 32
 #define RXA_ERR_RING 64
 #define RXA_Z95 1.959963984540054
@@ -281,7 +281,7 @@ static int rxa_run(int p, int fmt, double esn0_db, int warmup_blocks, int superf
   if (msl_geom_init(&geom, p) != 0) return -1;
   slots = geom.llr_slots;
   ahead = 4 / geom.sub_blocks;
-  latency_fixed = 8 + 4 + (27 + ahead) + 5 + 10;
+  latency_fixed = 8 + 4 + msl_cpr_latency(p) + 5 + 10;
   err_latency = 4 + 31 + ahead;
   memset(count, 0, sizeof(*count));
   if (!eq || !freq || !cpr || !frame || !demap || !eq_float || !freq_float || !cpr_float ||

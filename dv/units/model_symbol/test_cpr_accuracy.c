@@ -111,10 +111,10 @@ static void acc_run(int p, int fmt, double esn0_db, long long symbols, double *b
   double es = 0, sigma, phase[2] = {0.3, -1.1};
   double step_sigma = sqrt(2 * M_PI * ACC_LINEWIDTH_HZ / (p * 480e6));
   double fx[2 * MSL_P_MAX], fy[2 * MSL_P_MAX], ox[2 * MSL_P_MAX], oy[2 * MSL_P_MAX];
-  int sent_queue[64][2][MSL_P_MAX];
+  int sent_queue[128][2][MSL_P_MAX];
   long long blocks = symbols / p, b;
   long long errors_fixed = 0, errors_float = 0, bits_fixed = 0, bits_float = 0;
-  int latency = 27 + 4 / (p / MSL_SUB_LEN);
+  int latency = msl_cpr_latency(p);
   int ahead = 4 / (p / MSL_SUB_LEN);
   int points = msl_constellation_size(fmt);
   int k, lane, pol;
@@ -133,7 +133,7 @@ static void acc_run(int p, int fmt, double esn0_db, long long symbols, double *b
   msl_cfg_set_field(in.reg_stg_cfg, MSL_CFG_CPR_A_LSB, MSL_W_CPR_A, ACC_WINDOW_CODE);
 
   for (b = 0; b < blocks + latency + 1; b++) {
-    int *sent = &sent_queue[b % 64][0][0];
+    int *sent = &sent_queue[b % 128][0][0];
     in.frq_tag = (1 << MSL_TAG_VALID) | (b == 0 ? 1 << MSL_TAG_COMMIT : 0);
     for (lane = 0; lane < p; lane++) {
       for (pol = 0; pol < 2; pol++) {
@@ -143,7 +143,7 @@ static void acc_run(int p, int fmt, double esn0_db, long long symbols, double *b
         double *fbus = pol ? fy : fx;
         if (index >= points) index = points - 1;
         msl_constellation_point(fmt, index, &u, &v);
-        sent_queue[b % 64][pol][lane] = index;
+        sent_queue[b % 128][pol][lane] = index;
         phase[pol] += step_sigma * acc_gauss(&rng);
         c = cos(phase[pol]);
         s = sin(phase[pol]);
@@ -172,7 +172,7 @@ static void acc_run(int p, int fmt, double esn0_db, long long symbols, double *b
             re[j] = bus[2 * (k + j)];
             im[j] = bus[2 * (k + j) + 1];
           }
-          errors_fixed += acc_subblock_errors(fmt, re, im, &sent_queue[src % 64][pol][k]);
+          errors_fixed += acc_subblock_errors(fmt, re, im, &sent_queue[src % 128][pol][k]);
           bits_fixed += (long long)MSL_SUB_LEN * acc_bits[fmt];
         }
       }
@@ -191,7 +191,7 @@ static void acc_run(int p, int fmt, double esn0_db, long long symbols, double *b
               re[j] = bus[2 * (k + j)];
               im[j] = bus[2 * (k + j) + 1];
             }
-            errors_float += acc_subblock_errors(fmt, re, im, &sent_queue[src % 64][pol][k]);
+            errors_float += acc_subblock_errors(fmt, re, im, &sent_queue[src % 128][pol][k]);
             bits_float += (long long)MSL_SUB_LEN * acc_bits[fmt];
           }
         }

@@ -195,7 +195,7 @@ static void test_cpr(int p, double phase_turns) {
   msl_cpr_step(m, &in, &out);
   in.rst_n = 1;
   msl_cfg_set_field(in.reg_stg_cfg, MSL_CFG_CPR_A_LSB, 3, 2);
-  for (cycle = 0; cycle < 60; cycle++) {
+  for (cycle = 0; cycle < 150; cycle++) {
     in.frq_tag = (1 << MSL_TAG_VALID) | (cycle == 0 ? 1 << MSL_TAG_COMMIT : 0);
     for (lane = 0; lane < p; lane++) {
       int pol;
