@@ -29,6 +29,8 @@ module tb_cpr;
     output int cpr_phase_y
   );
 
+  import "DPI-C" function int msl_cpr_model_pcpe_phase(input chandle h, input int pol);
+
   import "DPI-C" function chandle tb_cpr_float_new(input int p);
   import "DPI-C" function int tb_cpr_float_step(
     input chandle h,
@@ -45,12 +47,32 @@ module tb_cpr;
   localparam real TWO_PI = 6.283185307179586;
   localparam integer WATCHDOG = 100000;
   localparam integer MIN_GAP = (8 + SUB_BLOCKS - 1) / SUB_BLOCKS;
-  localparam integer EVM_LATENCY = 35 + 4 / SUB_BLOCKS;
+  localparam integer AHEAD = 4 / SUB_BLOCKS;
+  localparam integer SPEC_L_CPR = 79 + 3 * AHEAD;
+  localparam integer EVM_LATENCY = SPEC_L_CPR + 8;
   localparam integer MAX_SEGMENTS = 320;
   localparam integer WINDOWS = 8;
   localparam integer RESETS = 40;
-  localparam integer AHEAD = 4 / SUB_BLOCKS;
   localparam integer QAM32_L = CPR_W == 9 ? 56 : 28;
+  localparam integer EIGHTH_TURN = 8192;
+  localparam real PH_DEGREES = 360.0 / 65536.0;
+
+  // 32QAM at 17 dB without phase noise, where the old square clamp pulled the PCPE phase 3 to
+  // 7 degrees toward the axes at 30 to 50 degrees
+  localparam real BIAS_ESN0_DB = 17.0;
+  localparam integer BIAS_ANGLES = 7;
+  localparam real BIAS_DEGREES[BIAS_ANGLES] = '{0.0, 30.0, 40.0, 44.0, 45.0, 46.0, 50.0};
+  localparam integer BIAS_BLOCKS = 2500;
+  localparam integer BIAS_SETTLE = 16;
+  localparam integer BIAS_BATCH = 16;
+
+  // The mean error may reach 4 standard errors, measured from batch means so that overlapping
+  // windows are not counted as independent, plus a fixed term. The PCPE term covers the pull
+  // toward the diagonals that the lift threshold max + min/2 gives (about 0.4 degree at 40 and
+  // 50 degrees). The output term is the residual of the 10-iteration CORDIC, atan(2^-9).
+  localparam real BIAS_SIGMAS = 4.0;
+  localparam real BIAS_PCPE_FIXED = 0.5;
+  localparam real BIAS_OUT_FIXED = 0.112;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -115,6 +137,7 @@ module tb_cpr;
   int model_evm_valid;
   int model_phase_x;
   int model_phase_y;
+  int model_pcpe[2];
 
   int errors = 0;
   int checked_blocks = 0;
@@ -148,6 +171,19 @@ module tb_cpr;
   chandle twin;
   int twin_format = 0;
   int twin_window = 1;
+  int format_of_cycle[WATCHDOG+1];
+  int phase_pairs = 0;
+  int refined_moved = 0;
+  int angle_of_cycle[WATCHDOG+1];
+  int bias_fail = 0;
+  int bias_measuring = 0;
+  real bias_sum[BIAS_ANGLES][2];
+  int bias_count[BIAS_ANGLES];
+  real batch_sum[BIAS_ANGLES][2][2];
+  int batch_fill[BIAS_ANGLES];
+  real batch_mean_sum[BIAS_ANGLES][2];
+  real batch_mean_square[BIAS_ANGLES][2];
+  int batch_count[BIAS_ANGLES];
 
   // Gaussian sample
   function automatic real gauss();
@@ -350,6 +386,7 @@ module tb_cpr;
         report("cpr_phase_x", cpr_phase_x, model_phase_x);
       if (int'(cpr_phase_y) != (model_phase_y & 16'hffff))
         report("cpr_phase_y", cpr_phase_y, model_phase_y);
+      phase_check();
       for (int k = 0; k < 2 * P; k++) begin
         if (field(cpr_x, k) != model_x[k])
           report($sformatf("cpr_x[%0d]", k), field(cpr_x, k), model_x[k]);
@@ -378,6 +415,104 @@ module tb_cpr;
         id = segment_of_cycle[cycle-EVM_LATENCY] - 1;
         segment_err[id] += real'(cpr_evm_err_x) + real'(cpr_evm_err_y);
         segment_ref[id] += real'(cpr_evm_ref_x) + real'(cpr_evm_ref_y);
+      end
+    end
+  endtask
+
+  // Signed 16-bit difference of two phases
+  function automatic int phase_diff(input int a, input int b);
+    int d;
+    d = (a - b) & 16'hffff;
+    return d >= 32768 ? d - 65536 : d;
+  endfunction
+
+  // Output phase against the PCPE phase of the model, which the port no longer shows
+  task automatic phase_check();
+    int seen[2];
+    int block_format;
+    seen[0] = int'(cpr_phase_x);
+    seen[1] = int'(cpr_phase_y);
+    if (cycle < SPEC_L_CPR) return;
+    block_format = format_of_cycle[cycle-SPEC_L_CPR];
+    for (int pol = 0; pol < 2; pol++) begin
+      int step;
+      step = phase_diff(seen[pol], model_pcpe[pol]);
+      phase_pairs++;
+      if (step >= EIGHTH_TURN || step <= -EIGHTH_TURN)
+        report($sformatf("pol %0d output phase %0d off the PCPE phase", pol, seen[pol]), step,
+               model_pcpe[pol]);
+      if (block_format < 2 && step != 0)
+        report($sformatf("pol %0d refined phase in format %0d", pol, block_format), seen[pol],
+               model_pcpe[pol]);
+      if (block_format >= 2 && step != 0) refined_moved++;
+    end
+    if (angle_of_cycle[cycle-SPEC_L_CPR] > 0) bias_sample(angle_of_cycle[cycle-SPEC_L_CPR] - 1, seen);
+  endtask
+
+  // Phase error against the applied angle modulo a quarter turn, in degrees
+  function automatic real quarter_error(input int phase, input real degrees);
+    real units;
+    units = real'(phase) - degrees / PH_DEGREES;
+    units = units - 16384.0 * $floor((units + 8192.0) / 16384.0);
+    return units * PH_DEGREES;
+  endfunction
+
+  // Collect the PCPE (0) and output (1) errors of sub-block 0 with their batch means
+  task automatic bias_sample(input int id, input int seen[2]);
+    for (int pol = 0; pol < 2; pol++) begin
+      real error[2];
+      error[0] = quarter_error(model_pcpe[pol], BIAS_DEGREES[id]);
+      error[1] = quarter_error(seen[pol], BIAS_DEGREES[id]);
+      for (int kind = 0; kind < 2; kind++) begin
+        bias_sum[id][kind] += error[kind];
+        batch_sum[id][pol][kind] += error[kind];
+      end
+    end
+    bias_count[id]++;
+    batch_fill[id]++;
+    if (batch_fill[id] == BIAS_BATCH) begin
+      for (int pol = 0; pol < 2; pol++) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          real mean;
+          mean = batch_sum[id][pol][kind] / BIAS_BATCH;
+          batch_mean_sum[id][kind] += mean;
+          batch_mean_square[id][kind] += mean * mean;
+          batch_sum[id][pol][kind] = 0.0;
+        end
+      end
+      batch_count[id] += 2;
+      batch_fill[id] = 0;
+    end
+  endtask
+
+  // Mean phase error per angle against its derived bound
+  task automatic judge_bias();
+    string kind_name[2] = '{"PCPE", "output"};
+    real fixed[2];
+    fixed[0] = BIAS_PCPE_FIXED;
+    fixed[1] = BIAS_OUT_FIXED;
+    for (int id = 0; id < BIAS_ANGLES; id++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        real mean;
+        real batch_mean;
+        real spread;
+        real bound;
+        if (bias_count[id] == 0 || batch_count[id] < 20) begin
+          bias_fail++;
+          $display("angle %0.1f: too few blocks measured", BIAS_DEGREES[id]);
+          break;
+        end
+        mean = bias_sum[id][kind] / (2.0 * bias_count[id]);
+        batch_mean = batch_mean_sum[id][kind] / batch_count[id];
+        spread = batch_mean_square[id][kind] / batch_count[id] - batch_mean * batch_mean;
+        if (spread < 0.0) spread = 0.0;
+        bound = BIAS_SIGMAS * $sqrt(spread / (batch_count[id] - 1)) + fixed[kind];
+        $display("angle %0.1f degrees, %s phase: mean error %0.3f degrees over %0d blocks, bound %0.3f",
+                 BIAS_DEGREES[id], kind_name[kind], mean, bias_count[id], bound);
+        if (mean > bound || mean < -bound) begin
+          bias_fail++;
+          $display("angle %0.1f degrees: %s phase biased", BIAS_DEGREES[id], kind_name[kind]);
+        end
       end
     end
   endtask
@@ -415,12 +550,18 @@ module tb_cpr;
 
   task automatic tick(input bit random_data);
     segment_of_cycle[cycle] = measuring;
+    angle_of_cycle[cycle] = bias_measuring;
     make_block(random_data);
+
+    // Read the PCPE phases of the current output before the step moves the model on
+    model_pcpe[0] = msl_cpr_model_pcpe_phase(model, 0);
+    model_pcpe[1] = msl_cpr_model_pcpe_phase(model, 1);
     msl_cpr_model_step(model, int'(rst_n), in_x, in_y, int'(frq_tag), in_ph, reg_stg_cfg, model_x,
                        model_y, model_tag, model_err_x, model_err_y, model_err_valid,
                        model_evm_err_x, model_evm_err_y, model_evm_ref_x, model_evm_ref_y,
                        model_evm_valid, model_phase_x, model_phase_y);
     float_twin();
+    format_of_cycle[cycle] = twin_format;
     // Let an asynchronous reset settle before sampling
     #1;
     compare();
@@ -548,6 +689,39 @@ module tb_cpr;
         errors++;
         $display("limit blocks miss a class of magnitude");
       end
+    end else if (test_name == "refine") begin
+      // Every window of the refined formats, entered from an unrefined format at the commit,
+      // changed again while the pass windows hold sub-blocks of the old window, and switched to
+      // the other refined format
+      for (int a = 0; a < WINDOWS; a++) begin
+        for (int f = 2; f <= top_format; f++) begin
+          segment(a % 2, (a + 3) % WINDOWS, MIN_GAP);
+          segment(f, a, 2 * MIN_GAP + int'($urandom_range(MIN_GAP, 0)));
+          segment(f, (a + 5) % WINDOWS, MIN_GAP);
+          segment(top_format + 2 - f, a, MIN_GAP + int'($urandom_range(MIN_GAP, 0)));
+        end
+        $display("window code %0d done, %0d mismatches so far", a, errors);
+      end
+      check_quality = 0;
+    end else if (test_name == "bias") begin
+      // 32QAM turned by fixed angles at a low Es/N0, so a clamp of the lifted inner ring would
+      // bias the PCPE phase toward the axes
+      check_quality = 0;
+      linewidth = 0.0;
+      noise = $sqrt(20.0 * GRID_QAM32 * GRID_QAM32 / (2.0 * (10.0 ** (BIAS_ESN0_DB / 10.0))));
+      $display("32QAM at Es/N0 %0.1f dB, noise %0.2f LSB per part", BIAS_ESN0_DB, noise);
+      for (int id = 0; id < BIAS_ANGLES; id++) begin
+        carrier[0] = BIAS_DEGREES[id] / 360.0;
+        carrier[1] = BIAS_DEGREES[id] / 360.0;
+        commit(2, 2);
+        for (int b = 0; b < BIAS_BLOCKS; b++) begin
+          bias_measuring = (b >= BIAS_SETTLE) ? id + 1 : 0;
+          tick(0);
+          frq_tag[TAG_COMMIT] = 1'b0;
+        end
+        bias_measuring = 0;
+        $display("angle %0.1f degrees done, %0d mismatches so far", BIAS_DEGREES[id], errors);
+      end
     end else if (test_name == "pairs") begin
       // Every ordered pair of old and new window, changed while the sums still hold old sub-blocks
       window_walk();
@@ -657,6 +831,13 @@ module tb_cpr;
     frq_tag[TAG_COMMIT] = 1'b0;
     repeat (EVM_LATENCY + 1) tick(0);
     if (check_quality != 0 && segment_count != 0) judge_segments();
+    if (test_name == "bias") judge_bias();
+    $display("%0d output phases checked against the PCPE phase, %0d moved by the refinement",
+             phase_pairs, refined_moved);
+    if ((test_name == "refine" || test_name == "bias") && refined_moved == 0) begin
+      errors++;
+      $display("the refinement never moved the phase");
+    end
 
     $display("%0d blocks, %0d error blocks, %0d EVM blocks compared, %0d mismatches",
              checked_blocks, checked_errors, checked_evm, errors);
@@ -664,6 +845,7 @@ module tb_cpr;
       $display("TEST FAILED: nothing compared");
     else if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (evm_fail != 0) $display("TEST FAILED: phase not recovered in %0d segments", evm_fail);
+    else if (bias_fail != 0) $display("TEST FAILED: mean phase error out of bound at %0d angles", bias_fail);
     else $display("TEST PASSED");
     $finish;
   end
