@@ -222,6 +222,62 @@ static void test_cpr(int p, double phase_turns) {
   msl_cpr_destroy(m);
 }
 
+/* On a clean 32QAM or 64QAM cloud the refinement passes must bring the phase to the applied
+   angle. The pass CORDIC leaves up to atan(2^-9), 20 units of 2^-16 turn, and the truncated
+   estimator words turn every point of a clean cloud by a fixed amount that the window does not
+   average out, so the bound is 128 units (0.7 degree). The PCPE phase alone misses it by several
+   times in every case below. */
+static void test_cpr_refine(int p, int fmt, double phase_turns) {
+  static const int grid[4] = {MSL_GRID_QPSK, MSL_GRID_QAM16, MSL_GRID_QAM32, MSL_GRID_QAM64};
+  msl_cpr_model_t *m = msl_cpr_create(p);
+  msl_cpr_in_t in;
+  msl_cpr_out_t out;
+  int cycle, lane, worst = 0, worst_pcpe = 0, blocks = 0, pcpe[2];
+  int points = msl_constellation_size(fmt);
+  double c = cos(2 * M_PI * phase_turns), s = sin(2 * M_PI * phase_turns);
+  char what[128];
+
+  memset(&in, 0, sizeof(in));
+  msl_cpr_step(m, &in, &out);
+  in.rst_n = 1;
+  msl_cfg_set_field(in.reg_stg_cfg, MSL_CFG_FMT_LSB, 2, (uint32_t)fmt);
+  msl_cfg_set_field(in.reg_stg_cfg, MSL_CFG_CPR_A_LSB, 3, 2);
+  for (cycle = 0; cycle < 250; cycle++) {
+    in.frq_tag = (1 << MSL_TAG_VALID) | (cycle == 0 ? 1 << MSL_TAG_COMMIT : 0);
+    for (lane = 0; lane < p; lane++) {
+      int pol;
+      for (pol = 0; pol < 2; pol++) {
+        int *bus = pol ? in.frq_y : in.frq_x;
+        int u, v;
+        msl_constellation_point(fmt, random_int(0, points - 1), &u, &v);
+        bus[2 * lane] = (int)lround(grid[fmt] * (u * c - v * s));
+        bus[2 * lane + 1] = (int)lround(grid[fmt] * (u * s + v * c));
+      }
+    }
+    pcpe[0] = msl_cpr_pcpe_phase(m, 0);
+    pcpe[1] = msl_cpr_pcpe_phase(m, 1);
+    msl_cpr_step(m, &in, &out);
+    if (out.cpr_tag & 1) {
+      int pol;
+      blocks++;
+      for (pol = 0; pol < 2; pol++) {
+        int seen = pol ? out.cpr_phase_y : out.cpr_phase_x;
+        int error = (int)lround(seen - phase_turns * 65536.0);
+        int error_pcpe = (int)lround(pcpe[pol] - phase_turns * 65536.0);
+        error = ((error % 16384) + 16384 + 8192) % 16384 - 8192;
+        error_pcpe = ((error_pcpe % 16384) + 16384 + 8192) % 16384 - 8192;
+        if (abs(error) > worst) worst = abs(error);
+        if (abs(error_pcpe) > worst_pcpe) worst_pcpe = abs(error_pcpe);
+      }
+    }
+  }
+  snprintf(what, sizeof(what),
+           "cpr P=%d format %d phase %.3f turn, %d blocks, worst phase error %d, PCPE %d (2^-16 turn)",
+           p, fmt, phase_turns, blocks, worst, worst_pcpe);
+  check(blocks > 100 && worst <= 128, what);
+  msl_cpr_destroy(m);
+}
+
 /* The coarse estimator must find a constant frequency offset */
 static void test_freq(int p, double cycles_per_symbol) {
   msl_freq_model_t *m = msl_freq_create(p);
@@ -341,6 +397,10 @@ int msl_model_symbol_self_test(void) {
   test_cpr(128, 0.03);
   test_cpr(64, -0.07);
   test_cpr(32, 0.11);
+  test_cpr_refine(128, MSL_FMT_QAM64, 0.11);
+  test_cpr_refine(64, MSL_FMT_QAM32, 0.125);
+  test_cpr_refine(32, MSL_FMT_QAM32, -0.04);
+  test_cpr_refine(32, MSL_FMT_QAM64, 0.2);
   test_freq(128, 0.02);
   test_freq(64, -0.05);
   test_ctrl(128);
