@@ -1039,7 +1039,13 @@ wire parasitics.
 Modules without a result
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every unique module of both builds was synthesized and timed.
+Every unique module of both builds was synthesized and timed in this run. The
+carrier recovery has changed since then. Its refinement passes
+(``msl_cpr_refine``, ``msl_cpr_decide`` and ``msl_cpr_product``) have no result
+yet. The figures of ``msl_cpr``, ``msl_cpr_cov``, ``msl_cpr_est``,
+``msl_cpr_slicer`` and ``msl_cpr_window`` are from before the estimator words
+were widened for the unclamped 32QAM lift, when the estimator's CORDIC took
+28-bit inputs (31 now).
 
 Run time
 ~~~~~~~~
@@ -1275,7 +1281,8 @@ repository.
 
 The units that hold repeated lanes (``msl_ingest``, ``msl_ing_lane``,
 ``msl_ing_gs``, ``msl_timing``, ``msl_tim_lane``, ``msl_cdc``, ``msl_equalizer``,
-``msl_freq``, ``msl_cpr``, ``msl_cpr_est``, ``msl_frame``, ``msl_demap``, ``msl_top``)
+``msl_freq``, ``msl_cpr``, ``msl_cpr_est``, ``msl_cpr_refine``, ``msl_frame``,
+``msl_demap``, ``msl_top``)
 are past 40,000 cells with their lanes. They are to be laid out at P = 32
 (``rtl/msl_p32.f``), which keeps one sub-block per cycle, 15 taps, 9 bits and
 every format with a quarter of the lanes, with each lane placed as a hard
@@ -1700,14 +1707,19 @@ net with no DRC violation but ended with -3.9 ps of hold slack at the slow
 corner, on the reset removal check of a counter flop. It passes with the hold
 margin given above.
 
-These are 27 of the 44 lines of ``syn/pnr/blocks.list``. The other 17 lines
+These are 27 of the 50 lines of ``syn/pnr/blocks.list``. The other 23 lines
 were not run for lack of machine time, so they have no passing layout yet:
 
 ``monitor``, ``cpr_slicer``, ``fft_bfly_shift0``, ``fft_bfly_shift1``,
 ``eq_tree_lane_large``, ``eq_tree_lane_small``, ``cpr_cov_small``,
 ``cpr_cov_large``, ``cpr_unwrap_small``, ``cpr_unwrap_large``,
 ``cpr_window_small``, ``cpr_window_large``, ``regs_large``, ``regs_small``,
-``ctrl_large``, ``ctrl_small`` and ``demap_llr_small``.
+``ctrl_large``, ``ctrl_small``, ``demap_llr_small``, ``cordic_cpr_refine``,
+``cpr_decide``, ``refine_window_small``, ``refine_window_large``,
+``cpr_product_small`` and ``cpr_product_large``.
+
+The ``cordic_cpr`` result above is from 28-bit inputs. The carrier recovery
+now feeds its CORDIC 31-bit window sums, and that size has not been laid out.
 
 The units that hold lanes, the equalizer products and tap bank, and the adder
 tree of ``msl_cdc_ted`` are not laid out. The tied butterflies carry the
