@@ -77,7 +77,7 @@ module msl_cpr_refine_sva #(
   // Hold every check until a reset has been seen, because flops start random
   bit seen_reset = 1'b0;
   always @(posedge clk or negedge rst_n) if (!rst_n) seen_reset <= 1'b1;
-  wire checks_off = !rst_n || !seen_reset;
+  wire  checks_off = !rst_n || !seen_reset;
 
   // The enable of the block in the correction register, known one cycle after reset
   logic enable_known;
@@ -98,8 +98,9 @@ module msl_cpr_refine_sva #(
 
     // QPSK and 16QAM blocks leave the pass untouched
     a_correction_off :
-    assert property (@(posedge clk) disable iff (checks_off || !enable_known)
-        !$past(correct_enable) |-> value == '0)
+    assert property (@(posedge clk) disable iff (checks_off || !enable_known) !$past(
+        correct_enable
+    ) |-> value == '0)
     else $error("correction of sub-block %0d is %0d with the pass off", sub, value);
   end
 

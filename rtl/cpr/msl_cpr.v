@@ -88,8 +88,9 @@ module msl_cpr (
   wire [W_SYM_BUS-1:0] cpr_line_x;
   wire [W_SYM_BUS-1:0] cpr_line_y;
   wire [W_PH_BUS-1:0] cpr_line_ph;
-  // Only sub-block 0 phases leave the unit, and the error phasor uses the top 10 bits of theta.
-  // The last pass leaves its line outputs unread, and the EVM and error lanes each use half a slicer.
+  // Only sub-block 0 of the last pass phase leaves the unit, and the error phasor uses the top 10
+  // bits of theta. The last pass leaves its line outputs unread, and the error and EVM lanes each
+  // read half of a slicer.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*(PASSES+1)*W_SYM_BUS-1:0] cpr_line_chain;
   wire [2*(PASSES+1)*W_SUB_PH-1:0] cpr_phase_chain;
@@ -308,8 +309,8 @@ module msl_cpr (
     end
   endgenerate
 
-  assign cpr_x = cpr_pass_chain[PASSES*W_SYM_BUS+:W_SYM_BUS];
-  assign cpr_y = cpr_pass_chain[(2*PASSES+1)*W_SYM_BUS+:W_SYM_BUS];
+  assign cpr_x   = cpr_pass_chain[PASSES*W_SYM_BUS+:W_SYM_BUS];
+  assign cpr_y   = cpr_pass_chain[(2*PASSES+1)*W_SYM_BUS+:W_SYM_BUS];
   assign cpr_tag = cpr_tag_pipe[STAGE_OUT];
 
   // Sub-block 0 phase for the error path

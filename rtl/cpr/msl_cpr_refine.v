@@ -240,7 +240,8 @@ module msl_cpr_refine (
       assign error = angle[sub*W_ANG+2+:W_PH] - estimate;
 
       always @(posedge clk) begin
-        if (!correct_enable || empty_pipe[ANGLE_DELAY][sub]) correction[sub*W_PH+:W_PH] <= {W_PH{1'b0}};
+        if (!correct_enable || empty_pipe[ANGLE_DELAY][sub])
+          correction[sub*W_PH+:W_PH] <= {W_PH{1'b0}};
         else if (error > STEP_MAX) correction[sub*W_PH+:W_PH] <= STEP_MAX;
         else if (error < -STEP_MAX) correction[sub*W_PH+:W_PH] <= -STEP_MAX;
         else correction[sub*W_PH+:W_PH] <= error;
