@@ -17,6 +17,7 @@ module msl_phase_slip_chk #(
     input logic [(P/32)*W_PH-1:0] sub_phase_y,
     input logic [W_PH-1:0] cpr_phase_x,
     input logic [W_PH-1:0] cpr_phase_y,
+    input logic refine_on,
     input logic [2*P*W_SYM-1:0] cpr_x,
     input logic [2*P*W_SYM-1:0] cpr_y,
     input logic [W_TAG-1:0] cpr_tag,
@@ -30,6 +31,7 @@ module msl_phase_slip_chk #(
   localparam int SUB_BLOCKS = P / SUB_LEN;
   localparam int LINE = PHASE_LEAD + L_FRM;
   localparam int STEP_MAX = 8192;
+  localparam int CORRECTION_MAX = 8191;
   localparam int QUARTER = 16384;
   localparam logic [W_PH-1:0] RESET_PHASE = 16'd8192;
   localparam int UNKNOWN = -1;
@@ -55,6 +57,15 @@ module msl_phase_slip_chk #(
   int expect_count;
   logic [W_SLIP-1:0] seen_count;
 
+  // The refinement moves the reported phase by at most an eighth of a turn, and not at all when off
+  function automatic bit reported(input logic [W_PH-1:0] followed, input logic [W_PH-1:0] phase,
+                                  input bit refined);
+    logic signed [W_PH-1:0] correction;
+    correction = phase - followed;
+    return refined ? (int'(correction) >= -CORRECTION_MAX && int'(correction) <= CORRECTION_MAX) :
+        correction == '0;
+  endfunction
+
   function automatic int negate(input int value);
     return value == -512 ? 511 : -value;
   endfunction
@@ -78,7 +89,8 @@ module msl_phase_slip_chk #(
     return fits;
   endfunction
 
-  // Follow the phase that every output sub-block carries, CPR phase plus frame turn
+  // Follow the estimator phase that every output sub-block carries, plus the frame turn. Slips are
+  // counted on the estimator phase, because the refinement never changes the quadrant.
   always @(posedge clk) begin
     bit valid, aligned, known;
     int changes;
@@ -154,11 +166,13 @@ module msl_phase_slip_chk #(
     end
   end
 
-  // The phases followed here are the ones the CPR unit reports with its output block
+  // The phases followed here are the estimator phases of the CPR output block
+  wire reported_x = reported(phase_line_x[PHASE_LEAD-1][W_PH-1:0], cpr_phase_x, refine_on);
+  wire reported_y = reported(phase_line_y[PHASE_LEAD-1][W_PH-1:0], cpr_phase_y, refine_on);
+
   a_phase_aligned :
   assert property (@(posedge clk) disable iff (checks_off || since_reset < LINE)
-      cpr_tag[TAG_VALID] |-> phase_line_x[PHASE_LEAD-1][W_PH-1:0] == cpr_phase_x &&
-      phase_line_y[PHASE_LEAD-1][W_PH-1:0] == cpr_phase_y)
+      cpr_tag[TAG_VALID] |-> reported_x && reported_y)
   else $error("sub-block phases are not aligned with the CPR output block");
 
   // Every phase step over pi/4 on the output is a slip counted in frm_slip_count
@@ -184,10 +198,11 @@ bind msl_top msl_phase_slip_chk #(
 ) u_msl_phase_slip_chk (
     .clk           (clk),
     .rst_n         (core_rst_n),
-    .sub_phase_x   (u_cpr.cpr_sub_phase_x),
-    .sub_phase_y   (u_cpr.cpr_sub_phase_y),
+    .sub_phase_x   (u_cpr.g_pol[0].g_pass[1].u_refine.next_phase),
+    .sub_phase_y   (u_cpr.g_pol[1].g_pass[1].u_refine.next_phase),
     .cpr_phase_x   (cpr_phase_x),
     .cpr_phase_y   (cpr_phase_y),
+    .refine_on     (u_cpr.cpr_refine_pipe[L_CPR]),
     .cpr_x         (cpr_x),
     .cpr_y         (cpr_y),
     .cpr_tag       (cpr_tag),

@@ -90,7 +90,8 @@ module msl_cpr_refine (
   reg [W_LINE_ADDR-1:0] line_wr_addr;
   wire [W_LINE_ADDR-1:0] line_rd_addr;
   wire [SUB_BLOCKS-1:0] empty;
-  integer stage;
+  integer empty_stage;
+  integer phase_stage;
 
   genvar lane;
   genvar sub;
@@ -213,16 +214,16 @@ module msl_cpr_refine (
 
   always @(posedge clk) begin
     empty_pipe[1] <= empty;
-    for (stage = 2; stage <= ANGLE_DELAY; stage = stage + 1) begin
-      empty_pipe[stage] <= empty_pipe[stage-1];
+    for (empty_stage = 2; empty_stage <= ANGLE_DELAY; empty_stage = empty_stage + 1) begin
+      empty_pipe[empty_stage] <= empty_pipe[empty_stage-1];
     end
   end
 
   // Carry the estimator phase along the pass
   always @(posedge clk) begin
     phase_pipe[1] <= line_phase;
-    for (stage = 2; stage <= STAGE_NEXT; stage = stage + 1) begin
-      phase_pipe[stage] <= phase_pipe[stage-1];
+    for (phase_stage = 2; phase_stage <= STAGE_NEXT; phase_stage = phase_stage + 1) begin
+      phase_pipe[phase_stage] <= phase_pipe[phase_stage-1];
     end
   end
 
