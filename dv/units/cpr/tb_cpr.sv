@@ -57,21 +57,22 @@ module tb_cpr;
   localparam integer EIGHTH_TURN = 8192;
   localparam real PH_DEGREES = 360.0 / 65536.0;
 
-  // 32QAM at 17 dB without phase noise, where the old square clamp pulled the PCPE phase 3 to
-  // 7 degrees toward the axes at 30 to 50 degrees
-  localparam real BIAS_ESN0_DB = 17.0;
-  localparam integer BIAS_ANGLES = 7;
-  localparam real BIAS_DEGREES[BIAS_ANGLES] = '{0.0, 30.0, 40.0, 44.0, 45.0, 46.0, 50.0};
+  // 32QAM at 20 dB without phase noise, where a square clamp of the lifted parts pulls the PCPE
+  // phase several degrees toward the axes at 20 to 40 degrees
+  localparam real BIAS_ESN0_DB = 20.0;
+  localparam integer BIAS_ANGLES = 8;
+  localparam real BIAS_DEGREES[BIAS_ANGLES] = '{0.0, 20.0, 30.0, 40.0, 44.0, 45.0, 46.0, 50.0};
   localparam integer BIAS_BLOCKS = 2500;
   localparam integer BIAS_SETTLE = 16;
   localparam integer BIAS_BATCH = 16;
 
   // The mean error may reach 4 standard errors, measured from batch means so that overlapping
   // windows are not counted as independent, plus a fixed term. The PCPE term covers the pull
-  // toward the diagonals that the lift threshold max + min/2 gives (about 0.4 degree at 40 and
-  // 50 degrees). The output term is the residual of the 10-iteration CORDIC, atan(2^-9).
+  // toward the diagonals that the octagonal lift threshold max + min/2 gives, about 0.2 degree
+  // at 20 dB and over 1 degree at 17 dB. The output term is the residual of the 10-iteration
+  // CORDIC, atan(2^-9).
   localparam real BIAS_SIGMAS = 4.0;
-  localparam real BIAS_PCPE_FIXED = 0.5;
+  localparam real BIAS_PCPE_FIXED = 0.25;
   localparam real BIAS_OUT_FIXED = 0.112;
 
   reg clk = 1'b0;

@@ -14,7 +14,7 @@
 #define ACC_WINDOW_CODE 2
 #define ACC_TARGET_BER 1e-2
 #define ACC_MAX_PENALTY_DB 0.3
-#define ACC_POINTS 9
+#define ACC_POINTS 13
 
 static const int acc_grid[4] = {MSL_GRID_QPSK, MSL_GRID_QAM16, MSL_GRID_QAM32, MSL_GRID_QAM64};
 static const int acc_bits[4] = {2, 4, 5, 6};
