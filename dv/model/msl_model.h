@@ -746,13 +746,20 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
                           int aligned, const double *x, const double *y, double *x_out,
                           double *y_out, double *word);
 
-/* Returns 1 with the block given 4/SB calls earlier in x_out and y_out, 0 while filling */
+/* Returns 1 with the block given msl_cpr_float_delay() calls earlier in x_out and y_out, 0 while
+   filling. msl_cpr_float_pcpe gives the PCPE-stage output of that block. */
 typedef struct msl_cpr_float msl_cpr_float_t;
 msl_cpr_float_t *msl_cpr_float_create(int p);
 void msl_cpr_float_destroy(msl_cpr_float_t *model);
+int msl_cpr_float_delay(const msl_cpr_float_t *model);
 int msl_cpr_float_block(msl_cpr_float_t *model, int fmt, int window, int valid, int epoch,
                         const double *x, const double *y, double *x_out, double *y_out,
                         double *phase_out);
+void msl_cpr_float_pcpe(msl_cpr_float_t *model, double *x_out, double *y_out);
+
+/* Experiment settings of the twin, never of the design */
+void msl_cpr_float_set_passes(msl_cpr_float_t *model, int passes);
+void msl_cpr_float_set_lift(msl_cpr_float_t *model, int fmt, int shift, int limit9);
 
 /* LLRs in units of 1/n0, labels indexed by point */
 void msl_demap_float_symbol(int fmt, const int *labels, double yi, double yq, double n0,

@@ -5,7 +5,7 @@
 #include "msl_model.h"
 #include "msl_model_dpi.h"
 
-#define FLOAT_RING 8
+#define FLOAT_RING 16
 
 typedef struct {
   msl_cpr_float_t *twin;
@@ -64,11 +64,11 @@ void *tb_cpr_float_new(int p) {
     return NULL;
   }
   state->p = p;
-  state->ahead = 4 / (p / MSL_SUB_LEN);
+  state->ahead = msl_cpr_float_delay(state->twin);
   return state;
 }
 
-/* Returns 1 with the powers of the block given 4/SB calls earlier, 0 while filling */
+/* Returns 1 with the powers of the block given 12/SB calls earlier, 0 while filling */
 int tb_cpr_float_step(void *handle, int fmt, int window, int valid, int epoch,
                       const svOpenArrayHandle x, const svOpenArrayHandle y, double *err_power,
                       double *ref_power) {

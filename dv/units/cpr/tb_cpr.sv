@@ -49,7 +49,7 @@ module tb_cpr;
   localparam integer MAX_SEGMENTS = 320;
   localparam integer WINDOWS = 8;
   localparam integer RESETS = 40;
-  localparam integer AHEAD = 4 / SUB_BLOCKS;
+  localparam integer AHEAD = 12 / SUB_BLOCKS;
   localparam integer QAM32_L = CPR_W == 9 ? 56 : 28;
 
   reg clk = 1'b0;

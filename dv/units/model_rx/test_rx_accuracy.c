@@ -264,13 +264,13 @@ static int rxa_run(int p, int fmt, double esn0_db, int warmup_blocks, int superf
   static msl_demap_out_t demap_out;
   static msl_equalizer_fin_t feq_in;
   static msl_equalizer_fout_t feq_out;
-  static double eq_ring[8][2][2 * MSL_P_MAX];
-  static int tag_ring[8];
+  static double eq_ring[16][2][2 * MSL_P_MAX];
+  static int tag_ring[16];
   static double err_ring[RXA_ERR_RING][2][2 * MSL_G];
   static int err_valid[RXA_ERR_RING];
   static double check_ring[8][2][2 * MSL_P_MAX];
   double fx[2 * MSL_P_MAX], fy[2 * MSL_P_MAX], cx[2 * MSL_P_MAX], cy[2 * MSL_P_MAX];
-  double ox[2 * MSL_P_MAX], oy[2 * MSL_P_MAX], phase[2], word;
+  double ox[2 * MSL_P_MAX], oy[2 * MSL_P_MAX], px[2 * MSL_P_MAX], py[2 * MSL_P_MAX], phase[2], word;
   long long warmup = warmup_blocks;
   long long blocks = warmup + (long long)superframes * (MSL_SF_LEN / p);
   int latency_fixed, err_latency, ahead;
@@ -449,18 +449,21 @@ static int rxa_run(int p, int fmt, double esn0_db, int warmup_blocks, int superf
     msl_equalizer_float_step(eq_float, &feq_in, &feq_out);
 
     /* Run the float symbol chain on the block that left the equalizer */
-    memcpy(eq_ring[cycle % 8][0], feq_out.eq_x, sizeof(eq_ring[0][0]));
-    memcpy(eq_ring[cycle % 8][1], feq_out.eq_y, sizeof(eq_ring[0][1]));
-    tag_ring[cycle % 8] = feq_out.eq_tag;
+    memcpy(eq_ring[cycle % 16][0], feq_out.eq_x, sizeof(eq_ring[0][0]));
+    memcpy(eq_ring[cycle % 16][1], feq_out.eq_y, sizeof(eq_ring[0][1]));
+    tag_ring[cycle % 16] = feq_out.eq_tag;
     msl_freq_float_block(freq_float, MSL_FRQ_MODE_TRACK, RXA_KC, RXA_KP, RXA_KI,
                          (feq_out.eq_tag >> MSL_TAG_VALID) & 1, (feq_out.eq_tag >> MSL_TAG_ALIGNED) & 1,
                          feq_out.eq_x, feq_out.eq_y, fx, fy, &word);
     if (msl_cpr_float_block(cpr_float, fmt, RXA_WINDOW_CODE + 1, (feq_out.eq_tag >> MSL_TAG_VALID) & 1,
                             0, fx, fy, cx, cy, phase)) {
-      long long left = cycle - ahead;
-      int slot = (int)(left % 8), out_tag, due;
+      long long left = cycle - msl_cpr_float_delay(cpr_float);
+      int slot = (int)(left % 16), out_tag, due;
       const double *eq_sym[2] = {eq_ring[slot][0], eq_ring[slot][1]};
-      const double *cpr_sym[2] = {cx, cy};
+      const double *cpr_sym[2] = {px, py};
+
+      /* Decide the PCPE-stage output for the equalizer, as the unit does */
+      msl_cpr_float_pcpe(cpr_float, px, py);
 
       /* Rotate the decision error back into the equalizer frame. The twins do not show their
          phases per lane, so the rotation is taken as the ratio of equalizer output to carrier

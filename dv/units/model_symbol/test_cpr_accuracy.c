@@ -115,7 +115,7 @@ static void acc_run(int p, int fmt, double esn0_db, long long symbols, double *b
   long long blocks = symbols / p, b;
   long long errors_fixed = 0, errors_float = 0, bits_fixed = 0, bits_float = 0;
   int latency = 27 + 4 / (p / MSL_SUB_LEN);
-  int ahead = 4 / (p / MSL_SUB_LEN);
+  int ahead = twin ? msl_cpr_float_delay(twin) : 0;
   int points = msl_constellation_size(fmt);
   int k, lane, pol;
 

@@ -72,6 +72,11 @@ static int track_kp = 2;
 
 static uint32_t timing_kp(int p) { return msl_harness_timing_kp(p, cold_kp); }
 
+/* Refinement passes and 32QAM lift of the carrier recovery twin, an experiment of this harness only */
+static int twin_passes = 2;
+static int twin_shift = -1;
+static int twin_limit = -1;
+
 /* Twins and genies that stand in for units of the chain */
 typedef struct {
   int p;
@@ -467,7 +472,8 @@ static void ideal_inputs(pen_ideal_t *d, msl_rx_ports_t *ports) {
     memcpy(d->cpr_raw_y[d->cpr_calls % PEN_RING], u->frq_y, sizeof(int) * 2 * p);
     if (msl_cpr_float_block(d->cpr, fmt, window, (u->frq_tag >> MSL_TAG_VALID) & 1,
                             (u->frq_tag >> MSL_TAG_EPOCH) & 1, in_x, in_y, out_x, out_y, phase)) {
-      int slot = (int)(d->cpr_outputs % PEN_RING), from = (int)((d->cpr_calls - d->ahead) % PEN_RING);
+      int slot = (int)(d->cpr_outputs % PEN_RING);
+      int from = (int)((d->cpr_calls - msl_cpr_float_delay(d->cpr)) % PEN_RING);
       d->cpr_out_tag[slot] = d->cpr_in_tag[from];
       d->cpr_out_fmt[slot] = fmt;
       d->cpr_out_window[slot] = window;
@@ -476,7 +482,13 @@ static void ideal_inputs(pen_ideal_t *d, msl_rx_ports_t *ports) {
       to_port(out_x, d->cpr_out_x[slot], 2 * p, MSL_W_SYM);
       to_port(out_y, d->cpr_out_y[slot], 2 * p, MSL_W_SYM);
       d->cpr_outputs++;
-      if (d->ideal & PEN_EQUALIZER) float_error(d, fmt, d->cpr_out_tag[slot], out_x, out_y);
+
+      /* Take the equalizer error from the PCPE stage, as the unit does */
+      if (d->ideal & PEN_EQUALIZER) {
+        double pcpe_x[2 * MSL_P_MAX], pcpe_y[2 * MSL_P_MAX];
+        msl_cpr_float_pcpe(d->cpr, pcpe_x, pcpe_y);
+        float_error(d, d->cpr_out_fmt[slot], d->cpr_out_tag[slot], pcpe_x, pcpe_y);
+      }
     }
     d->cpr_calls++;
   }
@@ -510,7 +522,16 @@ static pen_ideal_t *ideal_create(int p, int fmt, unsigned ideal, double cfo_hz) 
     d->freq = msl_freq_float_create(p);
     if (d->freq) msl_freq_float_format(d->freq, fmt);
   }
-  if (ideal & PEN_CPR) d->cpr = msl_cpr_float_create(p);
+  if (ideal & PEN_CPR) {
+    d->cpr = msl_cpr_float_create(p);
+    if (!d->cpr) return NULL;
+
+    /* The decision-directed stand-ins refine the PCPE stage alone */
+    msl_cpr_float_set_passes(d->cpr, (ideal & (PEN_CPR_DD | PEN_CPR_DD2)) ? 0 : twin_passes);
+    if (twin_shift >= 0 || twin_limit >= 0)
+      msl_cpr_float_set_lift(d->cpr, MSL_FMT_QAM32, twin_shift >= 0 ? twin_shift : 3,
+                             twin_limit >= 0 ? twin_limit : 56);
+  }
   return d;
 }
 
@@ -1066,6 +1087,9 @@ static int pen_override(pen_case_t *tc, const char *text) {
   else if (!strcmp(name, "mu_dd")) settings.mu_dd = (uint32_t)number;
   else if (!strcmp(name, "kp")) cold_kp = (int)number;
   else if (!strcmp(name, "track_kp")) track_kp = (int)number;
+  else if (!strcmp(name, "passes")) twin_passes = (int)number;
+  else if (!strcmp(name, "lift")) twin_shift = (int)number;
+  else if (!strcmp(name, "limit")) twin_limit = (int)number;
   else if (!strcmp(name, "ki")) settings.tim_ki = (uint32_t)number;
   else if (!strcmp(name, "kc")) settings.frq_kc = (uint32_t)number;
   else if (!strcmp(name, "fkp")) settings.frq_kp = (uint32_t)number;
