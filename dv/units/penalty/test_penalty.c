@@ -11,7 +11,7 @@
 #define PEN_SF_RING 8
 #define PEN_RESET_CYCLES 10
 #define PEN_ACQUIRE_LIMIT 3000000LL
-#define PEN_RING 64
+#define PEN_RING 128
 #define PEN_MAX_POINTS 24
 
 /* Stages that can be made ideal */
@@ -127,6 +127,7 @@ typedef struct {
   int cpr_out_x[PEN_RING][2 * MSL_P_MAX];
   int cpr_out_y[PEN_RING][2 * MSL_P_MAX];
   long long cpr_outputs;
+  long long cpr_misses;
 
   /* Float decision error for the float equalizer, when the whole chain is float */
   long long cycle;
@@ -261,10 +262,13 @@ static void ideal_outputs(pen_ideal_t *d, msl_rx_probe_t *now) {
     now->freq.frq_est = d->freq_est[slot];
   }
 
-  /* Find the float carrier recovery output of the block that the fixed unit shows */
+  /* Find the float carrier recovery output of the block that the fixed unit shows. Search only
+     near the unit's own latency, because a tag repeats every superframe. */
   if ((d->ideal & PEN_CPR) && ((now->cpr.cpr_tag >> MSL_TAG_VALID) & 1)) {
-    long long n;
-    for (n = d->cpr_outputs - 1; n >= 0 && n >= d->cpr_outputs - PEN_RING; n--) {
+    long long n, newest = d->cpr_calls - msl_cpr_latency(p) + 2;
+    int found = 0;
+    if (newest > d->cpr_outputs - 1) newest = d->cpr_outputs - 1;
+    for (n = newest; n >= 0 && n >= newest - 4 && n >= d->cpr_outputs - PEN_RING + 4; n--) {
       int slot = (int)(n % PEN_RING);
       if (d->cpr_out_tag[slot] == now->cpr.cpr_tag) {
         int refined = 0;
@@ -276,9 +280,11 @@ static void ideal_outputs(pen_ideal_t *d, msl_rx_probe_t *now) {
           memcpy(now->cpr.cpr_x, d->cpr_out_x[slot], sizeof(int) * 2 * p);
           memcpy(now->cpr.cpr_y, d->cpr_out_y[slot], sizeof(int) * 2 * p);
         }
+        found = 1;
         break;
       }
     }
+    if (!found) d->cpr_misses++;
   }
 }
 
@@ -998,6 +1004,12 @@ static int pen_run(const pen_case_t *tc) {
   printf("  %.1f s of model time, %d APB errors\n", (double)(clock() - begin) / CLOCKS_PER_SEC,
          b->apb_errors);
   if (b->apb_errors) fails++;
+
+  /* A block that the stand-in could not match would leave the fixed output in its place */
+  if (b->ideal && b->ideal->cpr_misses) {
+    printf("FAIL carrier recovery stand-in missed %lld valid blocks\n", b->ideal->cpr_misses);
+    fails++;
+  }
   bench_free(b);
   return fails;
 }
