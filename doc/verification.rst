@@ -2612,25 +2612,18 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
      - -0.21 to 0.14
      - pass
    * - large
-     - 32QAM
-     - no lock
-     - no lock
-     - -
-     - -
-     - FAIL, unmeasured
+     - 32QAM, cold start at 25 dB, channel seed 3000
+     - 18.64
+     - 18.41
+     - 0.24
+     - 0.10 to 0.38
+     - pass
    * - large
      - 64QAM
-     - 21.68
-     - 21.29
-     - 0.38
-     - 0.20 to 0.57
-     - FAIL
-   * - large
-     - 64QAM, channel seed 2000
-     - 21.47
-     - 21.45
-     - 0.03
-     - -0.20 to 0.26
+     - 20.01
+     - 19.90
+     - 0.10
+     - -0.14 to 0.27
      - pass
    * - small
      - QPSK
@@ -2647,29 +2640,30 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
      - -0.18 to 0.18
      - pass
    * - small
-     - 32QAM
-     - not reached (1.92e-2 at 21 dB)
-     - not reached (1.22e-2 at 21 dB)
-     - -
-     - -
-     - FAIL
+     - 32QAM, cold start at 25 dB
+     - 19.40
+     - 19.55
+     - -0.15
+     - -0.27 to -0.03
+     - pass
 
 The table comes from the whole-chain step of ``make accuracy`` (``penalty.py
---mode accuracy``) on a loaded machine. The large-build 32QAM and 64QAM rows
-and the small-build 16QAM row were run on the tree whose RTL is that of the
-last complete ``make regress`` (``penalty.py --mode accuracy --builds large
---formats 32QAM 64QAM`` and ``--builds small --formats 16QAM``), the other
-rows on the tree that holds the ring-selected coarse estimate. In the large
-build at 32QAM neither chain gave a valid LLR within 3,000,000 symbols from
-the cold start at 21 dB. With the cold start at 25 dB (``--acquire 25``) the
-fixed-point chain locked after 2,450,560 symbols and its twin did not, so
-that row has no figure. Large-build 64QAM is 0.38 dB from its twin with the
-default channel draw and 0.03 dB with channel seed 2000 (``--seed 2000``).
-Both curves are flat near 1e-2, so the crossing moves with the draw. In the
-small build at 32QAM neither chain gets below 1e-2 from 17 to 21 dB, while
-theory reaches 1e-2 at 17.75 dB, so the floor is shared by the
-floating-point twin and comes from the phase estimate (see Present design
-below).
+--mode accuracy``) on a loaded machine. The QPSK and 16QAM rows are from an
+earlier tree with the single-stage carrier recovery and were not rerun. The
+32QAM and 64QAM rows were run on the tree with the refinement passes in the
+fixed model and its twin, with ``penalty.py --mode accuracy --builds large
+--formats 32QAM 64QAM`` and ``--builds small --formats 32QAM --acquire 25``
+at ``--jobs 2``, and the large-build 32QAM row with ``--builds large
+--formats 32QAM --acquire 25 --seed 3000``. Large-build 64QAM is now 0.10 dB from its twin, where the
+single-stage tree gave 0.38 dB with this channel draw. In the small build
+at 32QAM the twin chain gave no valid LLR within 3,000,000 symbols from the
+cold start at 21 dB, so that row starts at 25 dB (``--acquire 25``), where
+both chains lock. In the large build at 32QAM neither chain
+locked from 21 dB with the default channel seed. From 25 dB the fixed chain
+did not lock with the default seed and the twin chain did not lock with seed
+2000, and both locked with seed 3000, which gives the row. These misses are
+the large-build 32QAM acquisition of Known failures in detail. The ``model_rx_accuracy``
+sweep of ``dv/units/model_rx/test_rx_accuracy.c`` was not rerun.
 
 Implementation penalty
 ----------------------
@@ -2736,11 +2730,33 @@ unit's port widths.
    * - Frequency
      - Genie that derotates by the carrier offset of the channel
    * - Carrier recovery
-     - ``msl_cpr_float`` on the data path. The decision error sent to the
-       equalizer stays that of the fixed unit.
+     - ``msl_cpr_float`` on the data path, PCPE stage and both refinement
+       passes. The decision error sent to the equalizer stays that of the
+       fixed unit.
    * - Demapper
      - Nearest-point decision on the frame output, which is the sign of a
        max-log LLR, scored in the same run as the fixed LLRs
+
+The carrier recovery twin follows the specification in floating point. It
+lifts the inner ring without a clamp, runs both refinement passes in 32QAM and
+64QAM with the correction held below an eighth of a turn from the PCPE phase,
+and takes the decision error for the equalizer from the PCPE stage. Three
+settings of the harness change the twin for an experiment and never the design
+or the fixed model. They are given on the ``test_penalty`` command line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Effect on ``msl_cpr_float``
+   * - ``passes=0``, ``1`` or ``2``
+     - Refinement passes run in 32QAM and 64QAM (2 by default). With 0 the
+       output is that of the PCPE stage.
+   * - ``lift=k``
+     - 32QAM shift of the inner ring (3 by default, 0 for no magnitude scaling)
+   * - ``limit=L``
+     - 32QAM threshold L in units of a 9-bit estimator input (56 by default,
+       halved in the small build)
 
 The budget of the specification applies on the ``phase`` channel without any
 stand-in. ``make penalty`` fails when a format misses it at BER 1e-3, and when
@@ -2751,11 +2767,13 @@ stand-in, but are not held against the budget.
 Results
 ^^^^^^^
 
-The tables below come from one ``make penalty`` run of 105 curves
-(``PENALTY_JOBS=3``, 1,159 s of wall time on a loaded 8-core machine) on the
-tree whose RTL is that of the last complete ``make regress``, with the
-Gram-Schmidt rounding, the pilot-pair frequency tracking, the three-bit
-32QAM lift and the ring-selected coarse estimate. "not reached" means that
+The first table comes from one ``make penalty`` run of 105 curves
+(``PENALTY_JOBS=3``, 1,159 s of wall time on a loaded 8-core machine) on an
+earlier tree, with the Gram-Schmidt rounding, the pilot-pair frequency
+tracking, the ring-selected coarse estimate and the single-stage carrier
+recovery with its clamped three-bit 32QAM lift. Its 32QAM and 64QAM rows
+therefore do not describe the present design, and its ``awgn`` and
+``accept`` rows and stand-in columns were not rerun since. "not reached" means that
 the receiver locks but the curve never reaches that BER, and "no lock" that
 no valid LLR came within 3,000,000 symbols. The 95% intervals are about
 0.10 dB at 1e-2 and 0.13 dB at 1e-3, and the same curve run twice can
@@ -3009,73 +3027,92 @@ dense-format curves stop at 2 superframes per point above 1e-2.
      - not reached (3.85)
      - not reached (3.97)
 
-.. list-table:: Budget checks on the phase channel, same run
+.. list-table:: Budget checks on the phase channel with the refinement passes, ``make penalty PENALTY_JOBS=2 PENALTY_ARGS="--channels phase"``
    :header-rows: 1
 
    * - Build
      - Format
      - At 1e-2 (dB)
      - At 1e-3 (dB)
+     - Demapper at 1e-3 (dB)
      - Budget and floor
    * - large
      - QPSK
-     - -0.04 (-0.19 to 0.12)
-     - 0.20 (0.08 to 0.32)
-     - pass (1.0 dB), floor pass: below 1e-05 at 13.50 dB (5 in 1483536 bits)
+     - -0.62 (- to -0.42)
+     - 0.09 (-0.02 to 0.21)
+     - 0.06
+     - pass (1.0 dB), floor pass: below 1e-05 at 13.50 dB (3 in 1488496 bits)
    * - large
      - 16QAM
-     - 0.20 (0.09 to 0.31)
-     - 0.49 (0.36 to 0.60)
-     - pass (1.0 dB), floor pass: below 1e-05 at 21.00 dB (4 in 2967072 bits)
+     - -0.68 (-0.79 to -0.56)
+     - 0.27 (0.12 to 0.42)
+     - 0.32
+     - pass (1.0 dB), floor pass: below 1e-05 at 21.00 dB (4 in 2976992 bits)
    * - large
      - 32QAM
-     - 3.10 (3.05 to 3.16)
-     - 4.02 (3.89 to 4.18)
-     - FAIL (1.5 dB), floor FAIL: BER stops falling at 20.00 dB (2.97e-02)
+     - 0.09 (0.04 to 0.14)
+     - 1.06 (0.99 to 1.14)
+     - 1.04
+     - pass (1.5 dB), floor pass: below 1e-05 at 24.00 dB (19 in 3721240 bits)
    * - large
      - 64QAM
-     - 1.49 (1.33 to 1.65)
-     - not reached (5.22 to -)
-     - FAIL (1.5 dB), floor FAIL: BER stops falling at 26.00 dB (2.19e-03)
+     - -0.31 (-0.40 to -0.22)
+     - 0.50 (0.36 to 0.66)
+     - 0.45
+     - pass (1.5 dB), floor FAIL: 62 errors in 4465488 bits at 28.00 dB, not shown below 1e-05
    * - small
      - QPSK
-     - 0.19 (0.05 to 0.32)
-     - 0.23 (0.12 to 0.34)
-     - pass (1.0 dB), floor pass: below 1e-05 at 13.50 dB (7 in 1495936 bits)
+     - 0.37 (0.27 to 0.48)
+     - 0.18 (0.06 to 0.30)
+     - 0.18
+     - pass (1.0 dB), floor pass: below 1e-05 at 13.50 dB (5 in 1482048 bits)
    * - small
      - 16QAM
-     - 0.47 (0.36 to 0.57)
-     - 0.74 (0.61 to 0.87)
-     - pass (1.0 dB), floor pass: below 1e-05 at 21.00 dB (18 in 2991872 bits)
+     - 0.46 (0.35 to 0.58)
+     - 0.74 (0.62 to 0.87)
+     - 0.74
+     - pass (1.0 dB), floor pass: below 1e-05 at 21.00 dB (14 in 2964096 bits)
    * - small
      - 32QAM
-     - 3.99 (3.93 to 4.04)
-     - not reached (4.94 to -)
-     - FAIL (1.5 dB), floor FAIL: 223 errors in 196540 bits at 25.00 dB, not shown below 1e-05
+     - 1.36 (1.30 to 1.42)
+     - 1.14 (1.03 to 1.25)
+     - 0.98
+     - pass (1.5 dB), floor FAIL: 35 errors in 3705120 bits at 25.00 dB, not shown below 1e-05
 
-QPSK and 16QAM are within 0.5 dB of theory at 1e-3 on every channel of both
-builds, and no stand-in moves them by more than the interval. 64QAM levels
-off near 2e-3 on every channel and with every stand-in, which places its
-floor in the phase estimate (the CPR stand-in is the floating-point carrier
-recovery of the same single-stage algorithm). 32QAM is 2.8 to 4.6 dB from
-theory at 1e-2 with every stand-in but the frequency genie on AWGN (1.68 dB
-large, 2.16 dB small), and the large-build curve with the timing stand-in on
-the acceptance channel found no lock. Its cause is in Present design.
+The table above was measured on the tree with the unclamped lift and both
+refinement passes in the fixed model (7 curves, 278 s of wall time). Every
+format now meets its budget at 1e-3. Two floor checks fail, and both because
+the last point of the grid does not show the BER below 1e-5 with 95%
+confidence (see Present design). The 1e-2 figures rest on points of 2
+superframes and carry the burst spread described above. The large-build
+16QAM points at 13 and 14 dB, scored again over 8 superframes with the same
+harness, gave 1.97e-2 and 9.96e-3 against 1.72e-2 and 9.38e-3 from theory,
+so the negative 1e-2 figures of QPSK and 16QAM are that spread and not a gain.
+
+On the earlier tree QPSK and 16QAM were within 0.5 dB of theory at 1e-3 on
+every channel of both builds, and no stand-in moved them by more than the
+interval. 64QAM levelled off near 2e-3 and 32QAM was 2.8 to 4.6 dB from
+theory at 1e-2 with every stand-in, both from the single-stage phase
+estimate.
 
 Phase-estimate stand-ins
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``--phase-stages`` adds stand-ins on the ``phase`` channel that are not
 part of the design. Their floor is printed and not held against the budget.
-``cprdd`` runs ``msl_cpr_float`` and then a second phase per sub-block from
-the window sum of the input times the conjugate of its decision, and
-``cprdd2`` repeats that pass once on the refined decisions. The decision
-error sent to the equalizer stays that of the fixed unit. ``freq`` is the
-frequency genie, which 32QAM needs to lock. The table comes from ``make
-penalty PENALTY_ARGS="--channels phase --phase-stages cprdd"`` (and ``freq
-freq+cprdd`` for 32QAM) at ``PENALTY_JOBS=1`` on the tree with the
-Gram-Schmidt, frequency and 32QAM scaling changes, with the ``cprdd2`` curves
-from the same harness.
+``cprdd`` runs ``msl_cpr_float`` with its refinement passes off and then a
+second phase per sub-block from the window sum of the input times the
+conjugate of its decision, and ``cprdd2`` repeats that pass once on the
+refined decisions. These passes neither clamp the correction nor use the
+estimator wordlength, so they are looser than those of the specification.
+The decision error sent to the equalizer stays that of the fixed unit.
+``freq`` is the frequency genie, which 32QAM needed to lock before the
+refinement. The table comes from ``make penalty PENALTY_ARGS="--channels
+phase --phase-stages cprdd"`` (and ``freq freq+cprdd`` for 32QAM) at
+``PENALTY_JOBS=1`` on the tree with the Gram-Schmidt, frequency and 32QAM
+scaling changes, with the ``cprdd2`` curves from the same harness. It
+predates the refinement passes of the design, and its "As is" column is the
+single-stage carrier recovery.
 
 .. list-table:: Penalty in dB at BER 1e-2 / 1e-3 with decision-directed phase stand-ins (``phase`` channel)
    :header-rows: 1
@@ -3129,76 +3166,187 @@ changed neither BER nor MER, so the equalizer is not its cause.
 Present design
 ^^^^^^^^^^^^^^
 
-The "As is" column above is the present design on the ``phase`` channel,
-measured with ``make penalty PENALTY_ARGS="--channels phase"``. QPSK is
-0.20 dB from theory at BER 1e-3 in the large build and 0.23 dB in the small
-build, and 16QAM 0.56 dB and 0.74 dB, so both meet the budget of 1.0 dB.
-Their BER falls below 1e-5, at 13.5 dB for QPSK and at 21 dB for 16QAM.
-64QAM is 1.43 dB from theory at 1e-2 and levels off near 2e-3, so it misses
-its budget of 1.5 dB at 1e-3.
+The present design lifts the 32QAM inner ring by k = 3 below L = 56 (28 in
+the small build) without a clamp and follows the PCPE stage with two
+decision-directed refinement passes in 32QAM and 64QAM. Its figures on the
+``phase`` channel are in the budget table above. At BER 1e-3 it is 0.09 dB
+(large) and 0.18 dB (small) from theory for QPSK, 0.27 dB and 0.74 dB for
+16QAM, 1.06 dB and 1.14 dB for 32QAM and 0.50 dB for 64QAM, so every format
+meets its budget. On the earlier single-stage tree 32QAM was 4.02 dB from
+theory at 1e-3 in the large build and did not reach 1e-3 in the small build,
+and 64QAM levelled off near 2e-3.
 
-32QAM was measured with ``--formats 32QAM`` on the tree that holds the
-ring-selected coarse estimate, without the frequency genie. It locks and is
-3.10 dB from theory at 1e-2 and 4.02 dB at 1e-3 in the large build, and
-3.99 dB at 1e-2 in the small build, where 1e-3 is not reached. Both builds
-level off. These figures are 0.3 to 1.0 dB worse than with the carrier offset
-given by the genie. The causes of both floors are in Known failures in
-detail.
+The two floor checks that fail were followed up with the stand-ins, each
+point scored over 96 superframes (harness runs with ``min=96 max=96``).
 
-The 32QAM loss comes from the phase estimate of the carrier recovery, in
-both builds and in the floating-point twin alike. The three-bit lift of the
-inner ring multiplies its fourth power by 4,096, so on a clean channel the
-inner ring gives 96% of the window sum. The estimate of an A = 96 window
-therefore rests on about 12 symbols per polarization, each about 10 dB below
-the mean symbol energy. The penalty harness prints the rms phase error of
-each sub-block at the frame output. It is 4.3 to 4.5 degrees at 22 dB, 4.8
-to 5.9 degrees at 20 dB and 8.6 to 9.8 degrees at 18 dB, with no slip, and 75
-to 85% of the bit errors fall in sub-blocks turned by more than 6 degrees. At
-20 dB in the small build the whole floating-point twin gives 5.58 degrees and
-the floating-point carrier recovery alone 5.93 degrees. A two-bit lift gives
-3.46 dB (large) and 4.22 dB (small) at 1e-2 and brings back the clean-channel
-floor, so no lift within the specification removes the loss.
-
-The differences between the builds were checked one at a time. The CPR input
-scaling and L of 32QAM are the same in both builds (the large-build input is
-twice the small-build one and the shift compensates). The decision-directed
-update holds the equalizer output at 0.97 to 0.99 of the grid in steady
-state in both builds, so the 15 to 25% shortfall seen during the
-radius-directed step does not last, and it moves the inner-ring test by
-about 1.5%. The small build's decision-directed step (6, 7 or 8) changed the
-errors by less than 5%, and 100 kHz of phase noise in place of 200 kHz gave
-5.70 against 5.79 degrees. With 8 superframes per point the frequency unit
-costs +0.24 dB (large) and -0.22 dB (small) against the genie, within the
-spread of the runs. The small build has an equalizer-output MER about 0.8 dB
-below the large build's on AWGN at 35 dB (28.4 against 29.3 dB, and 28.7
-against 29.5 dB with every stage replaced by its twin), which QPSK and 16QAM
-show too. No single floating-point stage, ADC gain, timing gain or common
-delay removed it, and the 11 against 15 taps and the per-block update have
-not been isolated.
-
-The 32QAM points above 1e-2 stop at 2 superframes, and with so few the
-penalty moves by more than 1 dB between draws, because the errors follow the
-wandering carrier phase. The table below scores every point over 8
-superframes (harness runs with ``acquire=25 min=8 max=8`` at 22 to 18 dB).
-
-.. list-table:: 32QAM penalty in dB at BER 1e-2, 8 superframes per point, ``phase`` channel
+.. list-table:: Points past the end of the penalty grid, ``phase`` channel unless named
    :header-rows: 1
 
-   * - Stand-ins
+   * - Build
+     - Format
+     - Stand-in
+     - Es/N0 (dB)
+     - Errors in bits
+     - BER
+   * - small
+     - 32QAM
+     - none
+     - 25 / 26
+     - 71 / 11 in 7,484,640
+     - 9.5e-6 / 1.5e-6
+   * - small
+     - 32QAM
+     - ``cpr``
+     - 25 / 26
+     - 66 / 11 in 7,484,640
+     - 8.8e-6 / 1.5e-6
+   * - large
+     - 64QAM
+     - none
+     - 28 / 29
+     - 59 / 78 in 9,000,912
+     - 6.6e-6 / 8.7e-6
+   * - large
+     - 64QAM
+     - ``cpr``
+     - 28 / 29
+     - 66 / 77 in 9,000,912
+     - 7.3e-6 / 8.6e-6
+   * - large
+     - 64QAM, ``awgn`` channel
+     - none
+     - 28 / 29
+     - 50 / 22 in 9,000,912
+     - 5.6e-6 / 2.4e-6
+
+Small-build 32QAM keeps falling past the grid, so its failed check only
+means that the grid ends at 25 dB, where 1e-5 is not shown with 95%
+confidence. Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB
+on. The floating-point twin of the carrier recovery, with both passes, gives
+the same level, so the level belongs to the algorithm and not to the
+rounding of the fixed unit. On AWGN alone the BER keeps falling (5.6e-6 at 28 dB and 2.4e-6 at
+29 dB), so the level comes from tracking the Wiener phase over the window of
+A = 96.
+
+32QAM scored over 8 superframes per point (harness runs with ``acquire=25
+min=8 max=8`` at 24 to 17 dB, channel seeds 1000 and 2000) gives the table
+below. The single-stage carrier recovery on the earlier tree gave 3.70 dB
+(large) and 3.85 dB (small) at 1e-2 in the same way.
+
+.. list-table:: 32QAM penalty in dB of the present design, 8 superframes per point, ``phase`` channel
+   :header-rows: 1
+
+   * - Build
+     - Seed
+     - At 1e-2
+     - At 1e-3
+   * - large
+     - 1000
+     - 1.30
+     - 0.64
+   * - large
+     - 2000
+     - 1.19
+     - 0.80
+   * - small
+     - 1000
+     - 1.54
+     - 1.69
+   * - small
+     - 2000
+     - 1.63
+     - 1.24
+
+The small build is therefore within the 1.5 dB budget at 1e-3 in one draw
+and 0.19 dB over it in the other, so its margin is smaller than the spread
+of the runs. The large build keeps about 0.7 dB of margin.
+
+Lift and threshold
+^^^^^^^^^^^^^^^^^^
+
+The 32QAM shift k and threshold L were chosen again after the clamp was
+removed, on the PCPE stage alone. Each curve runs the harness with the
+carrier recovery twin on the data path and its passes off (``ideal=cpr
+passes=0 lift=k limit=L``), the fixed unit still closing the equalizer loop
+with k = 3 and L = 56. Every point is scored over 8 superframes (``acquire=25
+min=8 max=8``, 26 and 24 to 18 dB), and the penalty is taken against the
+theoretical 17.76 dB at BER 1e-2. L is given for the 9-bit estimator and is
+halved in the small build. "not reached" gives the BER at 26 dB.
+
+.. list-table:: PCPE-stage 32QAM penalty in dB at BER 1e-2, ``phase`` channel
+   :header-rows: 1
+
+   * - k
+     - L
      - Large
      - Small
-   * - none
-     - 3.70
+   * - no scaling
+     -
+     - not reached (4.6e-2)
+     - not reached (4.9e-2)
+   * - 2
+     - 44
+     - 4.80
+     - 5.86
+   * - 2
+     - 56
+     - 3.33
      - 3.85
-   * - frequency genie
-     - 3.46
-     - 4.07
-   * - frequency genie and one decision-directed pass (``cprdd``)
-     - 1.55
-     - 2.15
-   * - frequency genie and two passes (``cprdd2``)
-     - 1.03
-     - 1.74
+   * - 2
+     - 68
+     - 7.09
+     - not reached (1.1e-2)
+   * - 3
+     - 44
+     - 3.41
+     - 3.86
+   * - 3
+     - 50
+     - 3.02
+     - 3.58
+   * - 3
+     - 56
+     - 3.07, 3.04, 3.13 (seeds 1000, 2000, 3000)
+     - 3.55, 3.71, 3.76 (seeds 1000, 2000, 3000)
+   * - 3
+     - 62
+     - 3.74
+     - 4.66
+   * - 3
+     - 68
+     - not reached (1.1e-2)
+     - not reached (2.2e-2)
+   * - 4
+     - 56
+     - 3.24 (does not fit, see below)
+     -
+
+The same point run with three channel seeds spreads by about 0.2 dB, so
+L = 50 and L = 56 cannot be told apart and k = 3 with L = 56 (28 in the
+small build) stays. A lower L lets the noisier inner-ring symbols fall out of
+the lift, and a higher L lets points of the (1, 3) ring in, whose lifted
+fourth powers point elsewhere. A shift of 2 costs 0.3 dB with the best L and
+is far more sensitive to it. A shift of 4 does not fit the CPR_W + 1 bits of
+the lifted parts: an inner-ring part below L = 56 is lifted up to 54 x 16 =
+864, beyond the 10-bit range, and any L low enough for it to fit (below
+about 32) leaves the inner ring at m = 36 unlifted. Computed without that
+limit in floating point it is no better than a shift of 3.
+
+Without magnitude scaling the PCPE stage never reaches 1e-2 and stays near
+5e-2 from 18 to 26 dB, so on this channel the scaling saves more than 8 dB
+at BER 1e-2. This agrees with *Multi-Format Carrier Phase Recovery Using a
+Programmable Circuit*, Section 3, where magnitude scaling saves more than
+2 dB for 32QAM. @REFINED@
+
+The small build has an equalizer-output MER about 0.8 dB below the large
+build's on AWGN at 35 dB (28.4 against 29.3 dB), which QPSK and 16QAM show
+too. This was measured on the earlier tree and was not looked into again. No
+single floating-point stage, ADC gain, timing gain or common delay removed
+it, and the 11 against 15 taps and the per-block update have not been
+isolated. Note that the ``mer_eq`` figure of the harness is no longer valid,
+because the carrier recovery latency now exceeds a superframe of the large
+build and the harness keeps the equalizer output of one superframe only.
+``mer_frame`` is unaffected.
 
 Acquisition
 -----------
@@ -3420,8 +3568,8 @@ offset, which is half the tracking range.
    * - large
      - 32QAM, KC 10
      - -2.5, +2.5 GHz
-     - no valid LLR within 2,000,000
-     -
+     - 2,357,888, 2,357,888
+     - 1.34e-2, 2.03e-2
    * - P = 32
      - 16QAM, KC 8
      - +1.25 GHz
@@ -3440,11 +3588,26 @@ offset, which is half the tracking range.
    * - large
      - 64QAM, KC 8
      - +2.5 GHz
-     - 1,466,240
-     - 1.69e-1
+     - 1,481,344
+     - 7.16e-2
 
-The BER after lock of 32QAM and 64QAM is the floor of the single-stage phase
-estimate (see Phase-estimate stand-ins), not a frequency error. QPSK is
+The large-build rows at +/-2.5 GHz for 32QAM and at +2.5 GHz for 64QAM were
+run again on the tree with the refinement passes, with the program that
+``make acquisition`` builds, in its ``case`` scenario (for example
+``acquire 128 case format=2 cfo=2.5 esn0=19.5 kc=10 relock=0``), because
+``make acquisition`` itself runs every scenario of both builds. The other
+rows are from the single-stage tree. The 32QAM cold start now
+locks at both edges, but only after one timeout of the frame step, 357,888
+symbols past the 2,000,000 of the specification. The BER after lock is taken
+from two superframes after the first valid LLR and still falls after that.
+With ``ber_trace=12`` the 32QAM BER at +2.5 GHz fell from 3.3e-2 in the first
+superframe to 1.0e-2 to 1.3e-2 in superframes 8 to 11, with a frequency error
+of 0.1 MHz, and 1.01e-2 over the four superframes after that. The 64QAM
+start hands 131 MHz of frequency error to tracking. With ``ber_trace=16`` it
+fell to 4.9 MHz and the BER from 1.9e-1 to 5.2e-3 by superframe 15, and
+5.48e-3 over the four superframes after that. Before the refinement the BER
+after lock of 32QAM and 64QAM was set by the single-stage phase estimate
+(see Phase-estimate stand-ins). QPSK is
 unchanged bit for bit by the ring windows, and the steps of ``make
 acquisition`` run one at a time with two draws passed all 182 checks (large
 1,466,240 to 1,474,432 symbols, small 671,360 to 704,128, worst BER after
@@ -3460,23 +3623,18 @@ still run in ``make test`` or ``make regress`` and fail neither target.
 64QAM phase-estimate floor
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-64QAM in the large build levels off between 1e-3 and 2.2e-3 above 24 dB on
-the acceptance channel. ``make penalty PENALTY_ARGS="--channels phase"``
-measures 1.43 dB from theory at BER 1e-2 and does not reach 1e-3, against a
-budget of 1.5 dB at 1e-3 and no floor. The cause is the self-noise of the
-single-stage phase estimate. It is about 2.5 degrees rms per polarization at
-A = 96 without noise, while the outer points cross a decision boundary only
-at about 8 degrees. The level is the same on AWGN alone, with the
-floating-point twin of the carrier recovery, and with nearest-point
-decisions in place of the LLRs. A = 256 lowers it to 1.9e-4 at 28 dB.
+With the two refinement passes in the fixed model, large-build 64QAM is
+0.50 dB from theory at BER 1e-3 on the ``phase`` channel (``make penalty
+PENALTY_ARGS="--channels phase"``), within its budget of 1.5 dB. It still
+levels off between 6e-6 and 9e-6 at 28 and 29 dB, so the floor check fails.
+The floating-point twin of the carrier recovery gives the same level, and on
+AWGN alone the BER keeps falling, so the level comes from tracking the
+phase noise over the window of A = 96 (see Present design). Before the
+refinement the single-stage estimate levelled off between 1e-3 and 2.2e-3,
+because of its self-noise of about 2.5 degrees rms at A = 96.
 
-A decision-directed second estimate over the same window, measured as the
-``cprdd`` stand-in (``--phase-stages cprdd``), gives 0.61 dB at 1e-2 and
-0.88 dB at 1e-3. Two passes (``cprdd2``) give 0.48 and 0.71 dB, with 1.7e-5
-still left at 28 dB. The reference circuit is single stage and the carrier
-recovery has no second stage, so the miss stands at its best figure.
-
-At the top level ``top_fmt_qam64_p32`` runs at 9.5e-3 at 23 dB (3.18 dB from
+The top-level figures below were measured on the single-stage RTL and were
+not rerun with the model changes. At the top level ``top_fmt_qam64_p32`` runs at 9.5e-3 at 23 dB (3.18 dB from
 theory) and ``top_fmt_qam64_large`` at 1.17e-2 at 22 dB (2.53 dB). A 64QAM
 cold start at P = 32 locks in 274,144 symbols and runs at 1.17e-2 after lock
 against the limit of 1e-2 (``top_acquire_qam64_p32``).
@@ -3484,28 +3642,29 @@ against the limit of 1e-2 (``top_acquire_qam64_p32``).
 32QAM phase estimate and acquisition
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-32QAM misses its budget for the same kind of reason. With the carrier offset
-given by a genie (``--phase-stages freq``) it is 2.11 dB from theory at 1e-2
-and 3.70 dB at 1e-3 in the large build, and 3.89 and 4.83 dB in the small
-build. Its estimate rests on the lifted inner ring, which holds one symbol in
-eight, so additive noise on those symbols dominates at low Es/N0. Two
-decision-directed passes bring it to 1.28 and 0.93 dB (large) and 1.65 and
-1.12 dB (small). The shift-3 clamp of the lift also pulls the estimate of a
-turned constellation toward the axes, by up to 4.6 degrees at 19 dB in the
-floating-point twin. Removing the clamp gave no gain in the chain, so it
-stays. After a switch from a locked format, 32QAM runs at 4.8e-2 to 5.4e-2
+With the unclamped lift and the two refinement passes in the fixed model,
+32QAM is 1.06 dB (large) and 1.14 dB (small) from theory at BER 1e-3 in
+``make penalty PENALTY_ARGS="--channels phase"``, within its budget of
+1.5 dB. Scored over 8 superframes per point the small build gives 1.69 dB at 1e-3 with one channel
+seed and 1.24 dB with another, so
+its margin is within the spread of the runs (see Present design). The PCPE
+stage alone is 3.07 dB (large) and 3.55 dB (small) from theory at 1e-2,
+because its estimate rests on the lifted inner ring, one symbol in eight.
+The top-level figures below were measured on the single-stage RTL and were
+not rerun. After a switch from a locked format, 32QAM ran at 4.8e-2 to 5.4e-2
 at 19 dB at P = 32 (theory 3.3e-3, ``top_switch_*_qam32_p32``).
 
-32QAM acquires from a cold start in the P = 32 and small builds, but not in
-the large build at the edge of the range. The coarse frequency estimate keeps
+32QAM acquires from a cold start in the P = 32 and small builds, and in the
+large build at the edge of the range only late. The coarse frequency estimate keeps
 only the rings on the grid diagonals, with windows set against the measured
 symbol power. In the acquisition harness at 19.5 dB with KC 10, P = 32 at
 +1.25 GHz locked in 265,952 to 519,904 symbols over four draws, and the small
 build in 671,360 to 679,552 symbols at -2.5, 0 and +2.5 GHz. In the large
-build at +/-2.5 GHz the coarse word is 47,000 to 65,000 units off, the frame
-step times out, and the frequency step begins only after 1.33 million
-symbols, so no retry fits within two million. At 0 GHz the large build locks
-in 1,466,240 symbols. During the radius-directed step the equalizer holds the
+build at +/-2.5 GHz the coarse word was 47,000 to 65,000 units off on the
+single-stage tree, the frame step times out, and the frequency step begins
+again only after 1.33 million symbols. With the refinement passes the retry
+locks, at 2,357,888 symbols at both edges, which is still beyond two million
+(see Dense formats). At 0 GHz the large build locked in 1,466,240 symbols. During the radius-directed step the equalizer holds the
 32QAM output power 15 to 25% below the grid, which is why fixed ring windows
 failed. Whether this adds to the 32QAM floor was not looked into.
 

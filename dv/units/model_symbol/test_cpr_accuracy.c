@@ -19,7 +19,7 @@
 static const int acc_grid[4] = {MSL_GRID_QPSK, MSL_GRID_QAM16, MSL_GRID_QAM32, MSL_GRID_QAM64};
 static const int acc_bits[4] = {2, 4, 5, 6};
 static const int acc_max[4] = {1, 3, 5, 7};
-static const double acc_start_db[4] = {5.0, 12.0, 19.5, 18.0};
+static const double acc_start_db[4] = {5.0, 12.0, 17.0, 18.0};
 
 typedef struct {
   uint64_t state;
