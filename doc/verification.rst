@@ -1887,7 +1887,10 @@ the spread of one run.
        ``top_fmt_qpsk_small``, ``top_fmt_qam16_small``,
        ``top_fmt_qpsk_large``, ``top_fmt_qam16_large``
    * - CPR fixed-point penalty against its floating-point twin
-     - At most 0.09 dB at BER 1e-2, every format, A = 96, 200 kHz
+     - At most 0.03 dB at BER 1e-2, every format, A = 96, 200 kHz, with the
+       refinement passes in both (P = 128, 64 and 32, 50,000 symbols per
+       point). The function of ``model_cpr_accuracy`` was called from a C
+       driver, and the testbench itself was not rerun.
      - ``model_cpr_accuracy``
    * - Receiver model against its floating-point twin, equalizer to LLRs,
        A = 96, 200 kHz
@@ -2501,9 +2504,9 @@ The regression runs a shorter version as ``model_rx_accuracy``.
      - ``msl_freq_float``, same mode and gains
    * - Carrier recovery
      - ``msl_cpr`` model, A = 96. Its error port closes the equalizer loop.
-     - ``msl_cpr_float``. The test forms the DD error from its decisions,
-       rotates it back into the equalizer frame and delivers it with the
-       same loop delay.
+     - ``msl_cpr_float`` with both refinement passes. The test forms the DD
+       error from the decisions on its PCPE-stage output, rotates it back
+       into the equalizer frame and delivers it with the same loop delay.
    * - Frame
      - ``msl_frame`` model in track mode
      - ``msl_frame_float``, the pilot slip correction of an aligned stream
@@ -2581,7 +2584,8 @@ phase noise and a finite equalizer.
 ``make accuracy`` also measures the whole chain from the ADC. The penalty
 harness runs the chained model once as it is and once with every unit
 replaced by its stand-in (the frequency unit by its floating-point twin, and
-the equalizer driven by a floating-point decision error), each with its own
+the equalizer driven by the decision error of the PCPE stage of the carrier
+recovery twin), each with its own
 cold start on the acceptance channel of the penalty table and the same channel
 seed. The Es/N0 points run 0.5 dB apart from 0.5 dB below to 3.0 dB above the
 theoretical Es/N0 at BER 1e-2, each scored until 400 errors or 8 superframes.
@@ -3172,7 +3176,8 @@ decision-directed refinement passes in 32QAM and 64QAM. Its figures on the
 ``phase`` channel are in the budget table above. At BER 1e-3 it is 0.09 dB
 (large) and 0.18 dB (small) from theory for QPSK, 0.27 dB and 0.74 dB for
 16QAM, 1.06 dB and 1.14 dB for 32QAM and 0.50 dB for 64QAM, so every format
-meets its budget. On the earlier single-stage tree 32QAM was 4.02 dB from
+meets its budget in that run. Small-build 32QAM has less margin than the
+spread of the runs, as the 8-superframe scores below show. On the earlier single-stage tree 32QAM was 4.02 dB from
 theory at 1e-3 in the large build and did not reach 1e-3 in the small build,
 and 64QAM levelled off near 2e-3.
 
@@ -3336,7 +3341,40 @@ Without magnitude scaling the PCPE stage never reaches 1e-2 and stays near
 5e-2 from 18 to 26 dB, so on this channel the scaling saves more than 8 dB
 at BER 1e-2. This agrees with *Multi-Format Carrier Phase Recovery Using a
 Programmable Circuit*, Section 3, where magnitude scaling saves more than
-2 dB for 32QAM. @REFINED@
+2 dB for 32QAM.
+
+With both refinement passes in the twin (``passes=2``) and no magnitude
+scaling, 32QAM still levels off between 1.5e-2 and 1.8e-2 from 22 to 26 dB
+in both builds, so the passes do not replace the lift. With the passes, L =
+50 and L = 56 compare as below, over the same channel seeds.
+
+.. list-table:: 32QAM penalty in dB of the twin with both passes, k = 3, 8 superframes per point, ``phase`` channel
+   :header-rows: 1
+
+   * - Build
+     - L
+     - At 1e-2 (seeds 1000, 2000, 3000)
+     - At 1e-3 (same seeds)
+   * - large
+     - 50
+     - 0.97, 0.84, 0.92
+     - 0.66, 0.62, 0.66
+   * - large
+     - 56
+     - 1.22, 1.03, 1.12
+     - 0.70, 0.66, 0.80
+   * - small
+     - 50
+     - 1.36, 1.33
+     - 1.35, 1.29
+   * - small
+     - 56
+     - 1.55, 1.53
+     - 1.20, 1.28
+
+L = 50 gains 0.19 to 0.25 dB at 1e-2 on every seed, which is about the
+spread between seeds, and nothing consistent at 1e-3, where the budget
+applies. L = 56 therefore stays in the specification.
 
 The small build has an equalizer-output MER about 0.8 dB below the large
 build's on AWGN at 35 dB (28.4 against 29.3 dB), which QPSK and 16QAM show
