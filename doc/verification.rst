@@ -2549,7 +2549,7 @@ max-log LLR. The labels are Gray per axis for the square formats and the
 point index for 32QAM.
 
 Each format is swept over eleven Es/N0 points 0.5 dB apart, starting at 5.5,
-13.0, 20.5 and 20.5 dB for QPSK, 16QAM, 32QAM and 64QAM. The Es/N0 at BER 1e-2
+13.0, 17.5 and 19.0 dB for QPSK, 16QAM, 32QAM and 64QAM. The Es/N0 at BER 1e-2
 is interpolated linearly in log BER between the two points that bracket it.
 The penalty is the fixed-point value minus the floating-point value, and it
 must be at most 0.3 dB for every format of each build. A format whose curve

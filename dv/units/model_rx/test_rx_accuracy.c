@@ -39,7 +39,7 @@ static const char *const rxa_name[4] = {"QPSK", "16QAM", "32QAM", "64QAM"};
 static const int rxa_grid[4] = {MSL_GRID_QPSK, MSL_GRID_QAM16, MSL_GRID_QAM32, MSL_GRID_QAM64};
 static const int rxa_bits[4] = {2, 4, 5, 6};
 static const int rxa_largest[4] = {1, 3, 5, 7};
-static const double rxa_start_db[4] = {5.5, 13.0, 20.5, 20.5};
+static const double rxa_start_db[4] = {5.5, 13.0, 17.5, 19.0};
 
 /* Draw number, 0 in the regression */
 static uint64_t rxa_draw;
