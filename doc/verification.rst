@@ -3266,6 +3266,16 @@ The small build is therefore within the 1.5 dB budget at 1e-3 in one draw
 and 0.19 dB over it in the other, so its margin is smaller than the spread
 of the runs. The large build keeps about 0.7 dB of margin.
 
+The small-build loss does not come from the rounding of one stage. Scored
+the same way with seed 1000, the equalizer stand-in gives 1.62 dB at 1e-2
+and 1.40 dB at 1e-3, the frequency genie 1.61 and 1.20 dB, the carrier
+recovery twin 1.55 and 1.20 dB, and every stage replaced at once
+(``ideal=all``) 1.62 and 1.23 dB. With every stage replaced the large build
+gives 1.15 and 0.69 dB. The small build runs at half the symbol rate, so the
+same 200 kHz of linewidth doubles the phase-noise variance per symbol over
+the window of A = 96. That is the likely cause of the difference, and it was
+not isolated.
+
 Lift and threshold
 ^^^^^^^^^^^^^^^^^^
 
