@@ -1894,8 +1894,8 @@ the spread of one run.
      - ``model_cpr_accuracy``
    * - Receiver model against its floating-point twin, equalizer to LLRs,
        A = 96, 200 kHz
-     - At most 0.21 dB at BER 1e-2 (32QAM, large build), every format of
-       both builds (limit 0.3). Each Es/N0 point is scored over 40
+     - At most 0.04 dB at BER 1e-2 (32QAM, large build), every format of
+       both builds (limit 0.3), with the refinement passes. Each Es/N0 point is scored over 40
        superframes after 8,192 blocks of convergence (1.26 million bits per
        point for QPSK, 2.52 million for 16QAM, 3.15 million for 32QAM and
        3.78 million for 64QAM), and each BER has its 95% Wilson interval.
@@ -2603,17 +2603,17 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
      - Verdict (limit 0.3)
    * - large
      - QPSK
-     - 7.53
-     - 7.52
-     - 0.02
-     - -0.20 to 0.25
+     - 7.18
+     - 7.18
+     - -0.00
+     - -0.33 to 0.33
      - pass
    * - large
      - 16QAM
-     - 14.20
-     - 14.23
+     - 13.87
+     - 13.90
      - -0.03
-     - -0.21 to 0.14
+     - -0.26 to 0.20
      - pass
    * - large
      - 32QAM, cold start at 25 dB, channel seed 3000
@@ -2631,17 +2631,17 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
      - pass
    * - small
      - QPSK
-     - 7.56
-     - 7.62
-     - -0.06
-     - -0.27 to 0.20
+     - 7.71
+     - 7.71
+     - -0.00
+     - -0.15 to 0.14
      - pass
    * - small
      - 16QAM
-     - 14.48
-     - 14.48
-     - 0.00
-     - -0.18 to 0.18
+     - 14.47
+     - 14.54
+     - -0.06
+     - -0.28 to 0.16
      - pass
    * - small
      - 32QAM, cold start at 25 dB
@@ -2651,23 +2651,82 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
      - -0.27 to -0.03
      - pass
 
-The table comes from the whole-chain step of ``make accuracy`` (``penalty.py
---mode accuracy``) on a loaded machine. The QPSK and 16QAM rows are from an
-earlier tree with the single-stage carrier recovery and were not rerun. The
-32QAM and 64QAM rows were run on the tree with the refinement passes in the
-fixed model and its twin, with ``penalty.py --mode accuracy --builds large
---formats 32QAM 64QAM`` and ``--builds small --formats 32QAM --acquire 25``
-at ``--jobs 2``, and the large-build 32QAM row with ``--builds large
---formats 32QAM --acquire 25 --seed 3000``. Large-build 64QAM is now 0.10 dB from its twin, where the
-single-stage tree gave 0.38 dB with this channel draw. In the small build
-at 32QAM the twin chain gave no valid LLR within 3,000,000 symbols from the
-cold start at 21 dB, so that row starts at 25 dB (``--acquire 25``), where
-both chains lock. In the large build at 32QAM neither chain
+The table comes from the whole-chain step of ``make accuracy PENALTY_JOBS=2``
+(``penalty.py --mode accuracy``) on a loaded machine, on the tree with the
+refinement passes in the fixed model and its twin. The 32QAM rows need a
+cold start at 25 dB, so they come from ``penalty.py --mode accuracy --builds
+small --formats 32QAM --acquire 25`` and ``--builds large --formats 32QAM
+--acquire 25 --seed 3000`` at ``--jobs 2``. Large-build 64QAM is now
+0.10 dB from its twin, where the single-stage tree gave 0.38 dB with this
+channel draw. In the small build at 32QAM the twin chain gave no valid LLR
+within 3,000,000 symbols from the cold start at 21 dB, so that row starts at
+25 dB, where both chains lock. In the large build at 32QAM neither chain
 locked from 21 dB with the default channel seed. From 25 dB the fixed chain
 did not lock with the default seed and the twin chain did not lock with seed
 2000, and both locked with seed 3000, which gives the row. These misses are
-the large-build 32QAM acquisition of Known failures in detail. The ``model_rx_accuracy``
-sweep of ``dv/units/model_rx/test_rx_accuracy.c`` was not rerun.
+the large-build 32QAM acquisition of Known failures in detail.
+
+The first step of ``make accuracy``, the sweep of
+``dv/units/model_rx/test_rx_accuracy.c`` with 40 superframes per point, was
+run on the same tree with the start points above (``rx_accuracy 128 40 8192
+0`` and ``rx_accuracy 64 40 8192 0``, the program and arguments of the
+target).
+
+.. list-table:: Equalizer to LLRs against the floating-point twin, ``make accuracy`` sweep step
+   :header-rows: 1
+
+   * - Build
+     - Format
+     - Fixed at 1e-2 (dB)
+     - Float at 1e-2 (dB)
+     - Penalty (dB)
+     - 95% interval
+   * - large
+     - QPSK
+     - 7.65
+     - 7.62
+     - 0.03
+     - -0.02 to 0.07
+   * - large
+     - 16QAM
+     - 14.33
+     - 14.38
+     - -0.05
+     - -0.09 to -0.01
+   * - large
+     - 32QAM
+     - 19.48
+     - 19.44
+     - 0.04
+     - 0.03 to 0.06
+   * - large
+     - 64QAM
+     - 20.88
+     - 20.89
+     - -0.01
+     - -0.04 to 0.03
+   * - small
+     - QPSK
+     - 7.68
+     - 7.65
+     - 0.03
+     - -0.02 to 0.07
+   * - small
+     - 16QAM
+     - 14.46
+     - 14.51
+     - -0.05
+     - -0.09 to -0.01
+   * - small
+     - 32QAM
+     - 19.52
+     - 19.53
+     - -0.01
+     - -0.03 to 0.01
+
+Every format of both builds is within 0.05 dB of its twin, and no
+floating-point point lies below theory. The regression version
+``model_rx_accuracy`` (P = 32, 6 superframes) was not rerun.
 
 Implementation penalty
 ----------------------
@@ -3977,18 +4036,18 @@ to 280 processor seconds and a P = 32 or small run 40 to 90.
 Receiver model accuracy
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-``model_rx_accuracy`` fails on small-build 32QAM, which is 0.69 dB from the
-floating-point twin at BER 1e-2 against the limit of 0.3 dB, while every
-other format of both builds is within 0.05 dB. Both chains level off near
-24 dB just under 1e-2 there, so the crossing moves by tenths of a dB with
-small changes. It gave 0.10 and 0.295 dB on two earlier trees.
+On the single-stage tree ``model_rx_accuracy`` failed on small-build 32QAM,
+0.69 dB from the floating-point twin at BER 1e-2, because both chains
+levelled off just under 1e-2. With the refinement passes the sweep step of
+``make accuracy`` puts every format of both builds within 0.05 dB, small-build
+32QAM at -0.01 dB (see Whole-receiver accuracy), and its 32QAM and 64QAM
+sweeps now start at 17.5 and 19.0 dB so that they cross 1e-2. The regression
+test itself was not rerun, so it stays listed.
 
-The whole-chain accuracy of ``make accuracy`` passes for QPSK in both builds
-and for 16QAM in the large build, at most 0.03 dB from the floating-point
-twin. Small-build 32QAM fails, because neither the fixed-point chain nor its
-twin reaches 1e-2 by 21 dB (1.92e-2 and 1.22e-2). Large-build 32QAM and
-64QAM and small-build 16QAM were not rerun, and ``model_rx_accuracy`` was not
-rerun outside ``make regress``.
+The whole-chain step of ``make accuracy`` passes for every format that
+locks, at most 0.24 dB from the twin. 32QAM in both builds needs a cold start
+at 25 dB and, in the large build, a channel seed with which both chains
+lock.
 
 Frequency loop
 ^^^^^^^^^^^^^^
