@@ -2841,7 +2841,7 @@ the receiver locks but the curve never reaches that BER, and "no lock" that
 no valid LLR came within 3,000,000 symbols. The 95% intervals are about
 0.10 dB at 1e-2 and 0.13 dB at 1e-3, and the same curve run twice can
 differ by up to 0.3 dB, because bit errors come in bursts (more than 1 dB for
-32QAM above 1e-2, see Present design). The run took 1,159 s because most
+the single-stage 32QAM above 1e-2). The run took 1,159 s because most
 dense-format curves stop at 2 superframes per point above 1e-2.
 
 .. list-table:: Penalty in dB at BER 1e-3 (at 1e-2 in parentheses), ``make penalty``
