@@ -1894,11 +1894,12 @@ the spread of one run.
      - ``model_cpr_accuracy``
    * - Receiver model against its floating-point twin, equalizer to LLRs,
        A = 96, 200 kHz
-     - At most 0.04 dB at BER 1e-2 (32QAM, large build), every format of
-       both builds (limit 0.3), with the refinement passes. Each Es/N0 point is scored over 40
-       superframes after 8,192 blocks of convergence (1.26 million bits per
-       point for QPSK, 2.52 million for 16QAM, 3.15 million for 32QAM and
-       3.78 million for 64QAM), and each BER has its 95% Wilson interval.
+     - At most 0.04 dB at BER 1e-2 (32QAM, large build), every format of both
+       builds (limit 0.3), with the refinement passes. Each Es/N0 point is
+       scored over 40 superframes after 8,192 blocks of convergence (1.26
+       million bits per point for QPSK, 2.52 million for 16QAM, 3.15 million
+       for 32QAM and 3.78 million for 64QAM), and each BER has its 95% Wilson
+       interval.
      - ``make accuracy``
    * - FFT against NumPy at N = 128
      - Worst error 1.34 LSB, rms 0.39 (bounds 8.45 and 1.0)
@@ -2835,14 +2836,14 @@ The first table comes from one ``make penalty`` run of 105 curves
 earlier tree, with the Gram-Schmidt rounding, the pilot-pair frequency
 tracking, the ring-selected coarse estimate and the single-stage carrier
 recovery with its clamped three-bit 32QAM lift. Its 32QAM and 64QAM rows
-therefore do not describe the present design, and its ``awgn`` and
-``accept`` rows and stand-in columns were not rerun since. "not reached" means that
-the receiver locks but the curve never reaches that BER, and "no lock" that
-no valid LLR came within 3,000,000 symbols. The 95% intervals are about
-0.10 dB at 1e-2 and 0.13 dB at 1e-3, and the same curve run twice can
-differ by up to 0.3 dB, because bit errors come in bursts (more than 1 dB for
-the single-stage 32QAM above 1e-2). The run took 1,159 s because most
-dense-format curves stop at 2 superframes per point above 1e-2.
+therefore do not describe the present design, and its ``awgn`` and ``accept``
+rows and stand-in columns were not rerun since. "not reached" means that the
+receiver locks but the curve never reaches that BER, and "no lock" that no
+valid LLR came within 3,000,000 symbols. The 95% intervals are about 0.10 dB
+at 1e-2 and 0.13 dB at 1e-3, and the same curve run twice can differ by up to
+0.3 dB, because bit errors come in bursts (more than 1 dB for the single-stage
+32QAM above 1e-2). The run took 1,159 s because most dense-format curves stop
+at 2 superframes per point above 1e-2.
 
 .. list-table:: Penalty in dB at BER 1e-3 (at 1e-2 in parentheses), ``make penalty``
    :header-rows: 1
@@ -3229,16 +3230,16 @@ changed neither BER nor MER, so the equalizer is not its cause.
 Present design
 ^^^^^^^^^^^^^^
 
-The present design lifts the 32QAM inner ring by k = 3 below L = 56 (28 in
-the small build) without a clamp and follows the PCPE stage with two
+The present design lifts the 32QAM inner ring by k = 3 below L = 56 (28 in the
+small build) without a clamp and follows the PCPE stage with two
 decision-directed refinement passes in 32QAM and 64QAM. Its figures on the
 ``phase`` channel are in the budget table above. At BER 1e-3 it is 0.09 dB
 (large) and 0.18 dB (small) from theory for QPSK, 0.27 dB and 0.74 dB for
 16QAM, 1.06 dB and 1.14 dB for 32QAM and 0.50 dB for 64QAM, so every format
 meets its budget in that run. Small-build 32QAM has less margin than the
-spread of the runs, as the 8-superframe scores below show. On the earlier single-stage tree 32QAM was 4.02 dB from
-theory at 1e-3 in the large build and did not reach 1e-3 in the small build,
-and 64QAM levelled off near 2e-3.
+spread of the runs, as the 8-superframe scores below show. On the earlier
+single-stage tree 32QAM was 4.02 dB from theory at 1e-3 in the large build and
+did not reach 1e-3 in the small build, and 64QAM levelled off near 2e-3.
 
 The two floor checks that fail were followed up with the stand-ins, each
 point scored over 96 superframes (harness runs with ``min=96 max=96``).
@@ -3283,14 +3284,14 @@ point scored over 96 superframes (harness runs with ``min=96 max=96``).
      - 50 / 22 in 9,000,912
      - 5.6e-6 / 2.4e-6
 
-Small-build 32QAM keeps falling past the grid, so its failed check only
-means that the grid ends at 25 dB, where 1e-5 is not shown with 95%
-confidence. Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB
-on. The floating-point twin of the carrier recovery, with both passes, gives
-the same level, so the level belongs to the algorithm and not to the
-rounding of the fixed unit. On AWGN alone the BER keeps falling (5.6e-6 at 28 dB and 2.4e-6 at
-29 dB), so the level comes from tracking the Wiener phase over the window of
-A = 96.
+Small-build 32QAM keeps falling past the grid, so its failed check only means
+that the grid ends at 25 dB, where 1e-5 is not shown with 95% confidence.
+Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB on. The
+floating-point twin of the carrier recovery, with both passes, gives the same
+level, so the level belongs to the algorithm and not to the rounding of the
+fixed unit. On AWGN alone the BER keeps falling (5.6e-6 at 28 dB and 2.4e-6 at
+29 dB), so the level comes from tracking the Wiener phase over the window
+of A = 96.
 
 32QAM scored over 8 superframes per point (harness runs with ``acquire=25
 min=8 max=8`` at 24 to 17 dB, channel seeds 1000 and 2000) gives the table
@@ -3740,40 +3741,42 @@ phase noise over the window of A = 96 (see Present design). Before the
 refinement the single-stage estimate levelled off between 1e-3 and 2.2e-3,
 because of its self-noise of about 2.5 degrees rms at A = 96.
 
-The top-level figures below were measured on the single-stage RTL and were
-not rerun with the model changes. At the top level ``top_fmt_qam64_p32`` runs at 9.5e-3 at 23 dB (3.18 dB from
-theory) and ``top_fmt_qam64_large`` at 1.17e-2 at 22 dB (2.53 dB). A 64QAM
-cold start at P = 32 locks in 274,144 symbols and runs at 1.17e-2 after lock
-against the limit of 1e-2 (``top_acquire_qam64_p32``).
+The top-level figures below were measured on the single-stage RTL and were not
+rerun with the model changes. At the top level ``top_fmt_qam64_p32`` runs at
+9.5e-3 at 23 dB (3.18 dB from theory) and ``top_fmt_qam64_large`` at 1.17e-2
+at 22 dB (2.53 dB). A 64QAM cold start at P = 32 locks in 274,144 symbols and
+runs at 1.17e-2 after lock against the limit of 1e-2
+(``top_acquire_qam64_p32``).
 
 32QAM phase estimate and acquisition
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 With the unclamped lift and the two refinement passes in the fixed model,
-32QAM is 1.06 dB (large) and 1.14 dB (small) from theory at BER 1e-3 in
-``make penalty PENALTY_ARGS="--channels phase"``, within its budget of
-1.5 dB. Scored over 8 superframes per point the small build gives 1.69 dB at 1e-3 with one channel
-seed and 1.24 dB with another, so
-its margin is within the spread of the runs (see Present design). The PCPE
-stage alone is 3.07 dB (large) and 3.55 dB (small) from theory at 1e-2,
-because its estimate rests on the lifted inner ring, one symbol in eight.
-The top-level figures below were measured on the single-stage RTL and were
-not rerun. After a switch from a locked format, 32QAM ran at 4.8e-2 to 5.4e-2
-at 19 dB at P = 32 (theory 3.3e-3, ``top_switch_*_qam32_p32``).
+32QAM is 1.06 dB (large) and 1.14 dB (small) from theory at BER 1e-3 in ``make
+penalty PENALTY_ARGS="--channels phase"``, within its budget of 1.5 dB. Scored
+over 8 superframes per point the small build gives 1.69 dB at 1e-3 with one
+channel seed and 1.24 dB with another, so its margin is within the spread of
+the runs (see Present design). The PCPE stage alone is 3.07 dB (large) and
+3.55 dB (small) from theory at 1e-2, because its estimate rests on the lifted
+inner ring, one symbol in eight. The top-level figures below were measured on
+the single-stage RTL and were not rerun. After a switch from a locked format,
+32QAM ran at 4.8e-2 to 5.4e-2 at 19 dB at P = 32 (theory 3.3e-3,
+``top_switch_*_qam32_p32``).
 
 32QAM acquires from a cold start in the P = 32 and small builds, and in the
-large build at the edge of the range only late. The coarse frequency estimate keeps
-only the rings on the grid diagonals, with windows set against the measured
-symbol power. In the acquisition harness at 19.5 dB with KC 10, P = 32 at
-+1.25 GHz locked in 265,952 to 519,904 symbols over four draws, and the small
-build in 671,360 to 679,552 symbols at -2.5, 0 and +2.5 GHz. In the large
-build at +/-2.5 GHz the coarse word was 47,000 to 65,000 units off on the
-single-stage tree, the frame step times out, and the frequency step begins
+large build at the edge of the range only late. The coarse frequency estimate
+keeps only the rings on the grid diagonals, with windows set against the
+measured symbol power. In the acquisition harness at 19.5 dB with KC 10,
+P = 32 at +1.25 GHz locked in 265,952 to 519,904 symbols over four draws, and the
+small build in 671,360 to 679,552 symbols at -2.5, 0 and +2.5 GHz. In the
+large build at +/-2.5 GHz the coarse word was 47,000 to 65,000 units off on
+the single-stage tree, the frame step times out, and the frequency step begins
 again only after 1.33 million symbols. With the refinement passes the retry
 locks, at 2,357,888 symbols at both edges, which is still beyond two million
-(see Dense formats). At 0 GHz the large build locked in 1,466,240 symbols. During the radius-directed step the equalizer holds the
-32QAM output power 15 to 25% below the grid, which is why fixed ring windows
-failed. Whether this adds to the 32QAM floor was not looked into.
+(see Dense formats). At 0 GHz the large build locked in 1,466,240 symbols.
+During the radius-directed step the equalizer holds the 32QAM output power 15
+to 25% below the grid, which is why fixed ring windows failed. Whether this
+adds to the 32QAM floor was not looked into.
 
 ``top_acquire_qam32_p32`` reached valid LLRs in 1,011,424 symbols at KC 8 and
 306,912 at KC 10, and fails only its BER bound (3.0e-2 to 3.7e-2 at 20.1 dB
