@@ -3407,16 +3407,17 @@ the lifted parts: an inner-ring part below L = 56 is lifted up to 54 x 16 =
 about 32) leaves the inner ring at m = 36 unlifted. Computed without that
 limit in floating point it is no better than a shift of 3.
 
-Without magnitude scaling the PCPE stage never reaches 1e-2 and stays near
-5e-2 from 18 to 26 dB, so on this channel the scaling saves more than 8 dB
-at BER 1e-2. This agrees with *Multi-Format Carrier Phase Recovery Using a
+Without magnitude scaling the PCPE stage never reaches 1e-2. Its BER falls
+only from about 8.4e-2 at 18 dB to 4.6e-2 (large) and 4.9e-2 (small) at
+26 dB, so it is more than 8.2 dB from theory, and the scaling saves more than
+5 dB at BER 1e-2 on this channel. This agrees with *Multi-Format Carrier Phase Recovery Using a
 Programmable Circuit*, Section 3, where magnitude scaling saves more than
 2 dB for 32QAM.
 
 With both refinement passes in the twin (``passes=2``) and no magnitude
 scaling, 32QAM still levels off between 1.5e-2 and 1.8e-2 from 22 to 26 dB
-in both builds, so the passes do not replace the lift. With the passes, L =
-50 and L = 56 compare as below, over the same channel seeds.
+in both builds, so the passes do not replace the lift. With the passes,
+L = 50 and L = 56 compare as below, over the same channel seeds.
 
 .. list-table:: 32QAM penalty in dB of the twin with both passes, k = 3, 8 superframes per point, ``phase`` channel
    :header-rows: 1
