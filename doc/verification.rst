@@ -1889,8 +1889,8 @@ the spread of one run.
    * - CPR fixed-point penalty against its floating-point twin
      - At most 0.03 dB at BER 1e-2, every format, A = 96, 200 kHz, with the
        refinement passes in both (P = 128, 64 and 32, 50,000 symbols per
-       point). The function of ``model_cpr_accuracy`` was called from a C
-       driver, and the testbench itself was not rerun.
+       point), measured by running ``model_cpr_accuracy`` alone with
+       ``dv/run_tests.sh``.
      - ``model_cpr_accuracy``
    * - Receiver model against its floating-point twin, equalizer to LLRs,
        A = 96, 200 kHz
@@ -2727,7 +2727,8 @@ target).
 
 Every format of both builds is within 0.05 dB of its twin, and no
 floating-point point lies below theory. The regression version
-``model_rx_accuracy`` (P = 32, 6 superframes) was not rerun.
+``model_rx_accuracy`` (P = 32 testbench, 6 superframes after 768 blocks)
+passed on the same tree with every format within 0.08 dB.
 
 Implementation penalty
 ----------------------
@@ -4046,7 +4047,10 @@ levelled off just under 1e-2. With the refinement passes the sweep step of
 ``make accuracy`` puts every format of both builds within 0.05 dB, small-build
 32QAM at -0.01 dB (see Whole-receiver accuracy), and its 32QAM and 64QAM
 sweeps now start at 17.5 and 19.0 dB so that they cross 1e-2. The regression
-test itself was not rerun, so it stays listed.
+test passed on the same tree (``dv/run_tests.sh --list dv/long_tests.list
+model_rx_accuracy model_cpr_accuracy``), every format of both builds within
+0.08 dB. It stays in the known-failures list until a complete ``make
+regress`` confirms the pass.
 
 The whole-chain step of ``make accuracy`` passes for every format that
 locks, at most 0.24 dB from the twin. 32QAM in both builds needs a cold start
