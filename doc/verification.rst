@@ -3334,8 +3334,8 @@ recovery twin 1.55 and 1.20 dB, and every stage replaced at once
 (``ideal=all``) 1.62 and 1.23 dB. With every stage replaced the large build
 gives 1.15 and 0.69 dB. The small build runs at half the symbol rate, so the
 same 200 kHz of linewidth doubles the phase-noise variance per symbol over
-the window of A = 96. That is the likely cause of the difference, and it was
-not isolated.
+the window of A = 96, and its 11 equalizer taps leave a lower MER. Which of
+the two sets the difference was not isolated.
 
 Lift and threshold
 ^^^^^^^^^^^^^^^^^^
@@ -3448,15 +3448,202 @@ L = 50 gains 0.19 to 0.25 dB at 1e-2 on every seed, which is about the
 spread between seeds, and nothing consistent at 1e-3, where the budget
 applies. L = 56 therefore stays in the specification.
 
-The small build has an equalizer-output MER about 0.8 dB below the large
-build's on AWGN at 35 dB (28.4 against 29.3 dB), which QPSK and 16QAM show
-too. This was measured on the earlier tree and was not looked into again. No
-single floating-point stage, ADC gain, timing gain or common delay removed
-it, and the 11 against 15 taps and the per-block update have not been
-isolated. Note that the ``mer_eq`` figure of the harness is no longer valid,
-because the carrier recovery latency now exceeds a superframe of the large
-build and the harness keeps the equalizer output of one superframe only.
-``mer_frame`` is unaffected.
+The small build has an equalizer-output MER 0.9 to 1.8 dB below the large
+build's on AWGN at 35 dB, which comes from its 11 taps (see Equalizer MER of
+the two builds below). Note that the ``mer_eq`` figure of the harness is no
+longer valid in the large build, because the carrier recovery latency now
+exceeds a superframe there and the harness keeps the equalizer output of one
+superframe only. ``mer_frame`` is unaffected.
+
+Equalizer MER of the two builds
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+On AWGN at 35 dB the small build's equalizer output has an MER 0.9 to 1.8 dB
+below the large build's, depending on the channel draw, and QPSK and 16QAM
+show the same. The cause is the tap count of the specification, 11 taps in
+the small build against 15 in the large build. The equalizer twin with 15
+taps gives the small build the large build's MER, and with 11 taps it gives
+the large build the small build's MER. The dispersion bank passband, the
+decision-directed step and the timing gain leave both builds where they are.
+No register setting removes the deficit. Closing it needs 15 taps in the
+small build (``EQ_TAPS``), which is a change of the specification and of the
+RTL, and it was not made.
+
+The figures come from the penalty harness. You build it with ``make
+penalty`` (or with the gcc line of ``PENALTY_BUILD``) and run one curve as
+``$(BUILD_DIR)/penalty/penalty P setting=value ...``, with P = 128 or 64.
+Each run below has ``format=2 esn0=35`` and the settings in the table. It
+starts cold at 35 dB, settles for 8 superframes and scores 16. It prints
+``mer_eq``, the MER of the equalizer output after one least-squares complex
+gain per sub-block, and ``eq_input_power``, the mean power of a complex
+sample at the equalizer input in LSBs squared. Two harness settings exist
+for these experiments only. ``taps=T`` gives the equalizer twin T taps (T =
+7, 11 or 15, and ``ideal`` must hold ``equalizer``). ``cd_margin=F`` places
+the edge of the dispersion bank passband F GHz beyond the signal edge
+instead of 2.5 GHz, and a negative F passes every bin.
+
+.. list-table:: Equalizer-output MER in dB, 32QAM on ``awgn`` at Es/N0 35 dB
+   :header-rows: 1
+
+   * - Experiment
+     - Settings
+     - Large
+     - Small
+   * - As is
+     - none
+     - 30.03
+     - 28.42
+   * - Other channel draws
+     - ``seed=1``, ``seed=2``, ``seed=3``
+     - 30.28, 29.34, 30.27
+     - 28.48, 28.47, 28.46
+   * - Every stage by its twin
+     - ``ideal=all``
+     - 30.41
+     - 28.71
+   * - Equalizer twin with the build's own taps
+     - ``ideal=equalizer``
+     - 30.03
+     - 28.42
+   * - Equalizer twin with the other build's taps
+     - ``ideal=equalizer taps=11`` (large), ``taps=15`` (small)
+     - 28.35
+     - 30.15
+   * - The same on draws 2 and 3
+     - as above with ``seed=2``, ``seed=3``
+     - 27.81, 28.47
+     - 30.23, 30.25
+   * - Every stage by its twin, other build's taps
+     - ``ideal=all taps=11`` (large), ``taps=15`` (small)
+     - 28.60
+     - 30.59
+   * - Equalizer twin with 7 taps
+     - ``ideal=equalizer taps=7``
+     - 26.09
+     - 26.13
+   * - Bank passband ending at the signal edge
+     - ``cd_margin=0``
+     - 30.06
+     - 28.43
+   * - Bank passing every bin
+     - ``cd_margin=-1``
+     - 29.94
+     - 28.36
+   * - Decision-directed step code 7, 9 and 10 (8 by default)
+     - ``mu_dd=7``, ``mu_dd=9``, ``mu_dd=10``
+     - 29.92, 30.06, 30.06
+     - 28.38, 28.42, 28.42
+   * - Decision-directed step code 6 and 5
+     - ``mu_dd=6``, ``mu_dd=5``
+     - 29.39, 21.44
+     - 28.18, 21.95
+   * - Timing tracking gain 1 and 0 (2 by default)
+     - ``track_kp=1``, ``track_kp=0``
+     - 30.03, 30.03
+     - 28.42, 28.39
+   * - 40 superframes of settling
+     - ``settle=40``
+     - 29.95
+     - 28.51
+   * - 192,000 more cycles of settling
+     - ``settle=3000`` (large), ``settle=1500`` (small)
+     - 31.94
+     - 30.32
+   * - The same, equalizer twin with 15 taps
+     - ``settle=1500 ideal=equalizer taps=15``
+     - not run
+     - 31.98
+   * - The same, bank passband ending at the signal edge
+     - ``settle=1500 cd_margin=0``
+     - not run
+     - 30.28
+   * - Es/N0 60 dB
+     - ``esn0=60`` in place of 35
+     - 31.68
+     - 29.52
+   * - Es/N0 60 dB, equalizer twin with 15 taps
+     - ``esn0=60 ideal=equalizer taps=15``
+     - not run
+     - 31.91
+
+QPSK (``format=0 ideal=equalizer``) gives 29.95 dB in the large build and
+27.95 dB in the small build, and 28.25 dB and 29.57 dB with the taps
+exchanged. 16QAM (``format=1``) gives 29.50 dB and 28.26 dB, and 27.95 dB
+and 29.99 dB with the taps exchanged.
+
+Both builds see the same signal per symbol. The channel generator makes
+root-raised-cosine pulses with a roll-off of 0.1 at two samples per symbol
+and sets the noise per sample from Es/N0, so the roll-off and the noise
+density at the T/2-spaced taps do not depend on the symbol rate. The one
+difference before the equalizer is the bank passband, which ends 2.5 GHz
+beyond the signal edge to cover the carrier offset range. That is 0.295 of
+the sample rate in the large build and 0.316 in the small build. The
+dispersion span does not enter on this channel, because the 15-tap twin in
+the small build matches the large build with the small build's own bank.
+
+The script ``dv/units/penalty/eq_floor.py`` (run as ``python3
+dv/units/penalty/eq_floor.py``) gives the theory for one output on this
+signal. It computes the Wiener bound of a T/2-spaced filter, the LMS
+misadjustment at step code 8, and a block-LMS model of the update that
+starts from the centre spike and sums G = 16 symbols with known decisions
+per update.
+
+.. list-table:: Estimated equalizer MER in dB for 32QAM at Es/N0 35 dB, ``eq_floor.py``
+   :header-rows: 1
+
+   * - Estimate
+     - 11 taps
+     - 15 taps
+   * - Wiener bound, large-build noise band
+     - 33.89
+     - 34.72
+   * - Wiener bound, small-build noise band
+     - 33.20
+     - 34.60
+   * - Block LMS after 12,000 updates
+     - 29.00
+     - 31.15
+   * - Block LMS after 192,000 updates
+     - 31.12
+     - 33.47
+   * - Excess error of the misadjustment
+     - 0.006
+     - 0.008
+
+The misadjustment is mu tr(R) / 2. Step code 8 is mu = 2^-26 for taps in
+units of 1.0, errors in symbol LSBs and samples in sample LSBs. An output has
+2T taps, and ``eq_input_power`` is 8,205 in the large build and 8,173 in
+the small build (as-is runs), so the misadjustment is 1.3e-3 with 11 taps
+and 1.8e-3 with 15 taps. The gradient noise therefore costs less than 0.01 dB
+in either build, and it favours the small build. Both builds sum the same 16
+symbols per update and make one update per cycle, so one update has the same
+gradient noise in both. The small build updates once per 64 symbols instead
+of 128, which halves its tracking rate per symbol but leaves the steady state
+on a static channel unchanged. The step sweep agrees, because codes 7 to 10
+give the same MER and code 6 and below are worse, as the update loop of 53
+cycles (large) and 54 cycles (small) limits the step.
+
+The chain sits about 4.7 dB below the Wiener bound because the
+decision-directed update has not converged when scoring starts, 11,500 to
+12,000 cycles after reset. The band edges of a T/2-spaced input carry little
+power, so their tap modes settle with time constants of tens of thousands of
+updates at code 8. The LMS model shows a similar floor, and the chain gains
+1.9 dB in 192,000 more cycles. With the taps short of convergence the tap
+count costs 2.1 dB in the model and 1.7 dB in the chain, against 0.8 dB
+(large-build noise band) to 1.4 dB (small-build noise band) at the Wiener
+bound. After the long run the small build is still 1.6 dB below the large
+build, 15 taps close the gap (31.98 against 31.94 dB), and the narrower bank
+passband gains nothing (30.28 dB). At full convergence the bound leaves 1.5
+dB between the builds with their own passbands, 0.7 dB of it from the wider
+small-build passband.
+
+Taken as Gaussian noise added to the channel's, a floor of MER M costs 10
+log10(1 + 10^((E - M) / 10)) dB of Es/N0 at an operating point E. At the
+Es/N0 of the theoretical 32QAM BER of 1e-3 (20.06 dB in
+``dv/units/model_rx/ber_theory.py``) the as-is floors cost 0.59 dB in the
+small build and 0.42 dB in the large build, so the tap count accounts for
+about 0.17 dB of the small build's 32QAM penalty there. For 16QAM the
+difference is 0.07 dB and for QPSK 0.02 dB.
 
 Acquisition
 -----------
@@ -3553,15 +3740,21 @@ group delay by 5.208 samples, as 0 to 2.5 GHz does at full width.
 
 The large build starts its timing loop at a gain of kp = 1 with a
 3,000-cycle timing step, and software commits kp = 2 two superframes after
-the first valid LLR, which halves the NCO jitter. After the first lock the
-timing step of every build is shortened to 512 cycles, because the integral
-path keeps the clock through a loss of lock. The testbenches and both
-harnesses program this sequence.
+the first valid LLR, which lowers the NCO jitter by about 7% (0.0080 against
+0.0086 sample rms on average over eight draws at +2.5 GHz, ``acquire 128
+spread draws=8 spread_cfo=2.5`` as it is and with ``track_kp=1``). Both
+figures are taken over 8,192 cycles. After the first lock the timing step of
+every build is shortened to 512 cycles, because the integral path keeps the
+clock through a loss of lock. The testbenches and both harnesses program this
+sequence.
 
-The last full run of ``make acquisition DRAWS=8``, on the tree that holds the
-ring-selected coarse estimate, passed all of its 360 checks and gave the
-table below to the symbol. Symbols are counted to the first valid LLR beat from reset release,
-and the BER is taken over four superframes from two superframes after lock.
+The last full run of ``make acquisition DRAWS=8``, on the tree with the drift
+integrator of the frequency loop, passed all of its 360 checks and gave the
+table below. Symbols are counted to the first valid LLR beat from reset
+release. The BER is taken over four superframes from two superframes after
+lock, and the NCO jitter over 8,192 cycles from the same point. The cold-start
+and pull-in columns are the same as in the run before, on the tree that holds
+the ring-selected coarse estimate.
 
 .. list-table:: Cold start over eight channel draws per offset, ``make acquisition DRAWS=8``
    :header-rows: 1
@@ -3578,43 +3771,43 @@ and the BER is taken over four superframes from two superframes after lock.
      - 1,466,240
      - 1,482,624
      - 422,656
-     - 1.84e-3
-     - 0.0045
+     - 1.82e-3
+     - 0.0107
    * - large
      - 0
      - 1,466,240
      - 1,507,200
      - 326,912
-     - 1.60e-3
-     - 0.0041
+     - 1.72e-3
+     - 0.0089
    * - large
      - +2.5 GHz
      - 1,466,240
      - 1,490,816
      - 309,632
-     - 1.85e-3
-     - 0.0075
+     - 1.80e-3
+     - 0.0095
    * - small
      - -2.5 GHz
      - 671,360
      - 695,936
      - 203,264
-     - 1.67e-3
-     - 0.0119
+     - 1.69e-3
+     - 0.0098
    * - small
      - 0
      - 671,360
      - 712,320
      - 246,464
-     - 1.88e-3
-     - 0.0075
+     - 1.91e-3
+     - 0.0113
    * - small
      - +2.5 GHz
      - 671,360
      - 704,128
      - 544,960
-     - 1.80e-3
-     - 0.0130
+     - 1.77e-3
+     - 0.0118
 
 Every step before the frame search lasts its programmed dwell. A large-build
 cold start therefore spends 305,152 symbols on register programming and the
@@ -3626,12 +3819,15 @@ small), and they make up the whole spread of the table. The slowest large
 cold start leaves a margin of 24.6% to the 2,000,000 symbols of the
 specification.
 
-In the same run a relock after loss of signal took 873,344 symbols large and
-439,680 small, a relock after a timing range error 921,472 and 492,416, and a
-relock after loss of frame 50,560 to 66,944 and 33,472 to 41,664. The
-small-build ``clock`` case (-20 ppm with a static timing phase) locked with a
-BER of 1.83e-3, and the large-build relock after loss of signal with
-1.59e-3. Before the frequency unit tracked on pilot pairs inside a block,
+In the same run a relock after loss of signal took 865,152 symbols large and
+447,872 small, a relock after a timing range error 929,664 and 484,224, and a
+relock after loss of frame 66,944 to 83,328 and 33,472 to 49,856. The loss is
+forced after the jitter window, so it now falls later in the frame. With a
+jitter window of the BER count alone (``jitter_cycles=256`` large and 512
+small) the relocks after loss of frame take 50,560 to 66,944 and 33,472 to
+41,664 symbols, as in the run before. The small-build ``clock`` case (-20 ppm
+with a static timing phase) locked with a BER of 1.87e-3, and the large-build
+relock after loss of signal with 2.00e-3. Before the frequency unit tracked on pilot pairs inside a block,
 these two cases gave 6.42e-2 and 0.104, because the word handed over to
 tracking was tens of MHz off and the loop removed it only slowly.
 
@@ -4103,10 +4299,41 @@ error of every superframe: -0.087, -0.033 and +0.013 samples in superframes
 settling, and it keeps no offset. ``top_loops_cd_edge_small`` passes at
 0.010 samples off. Both runs are on the tree with the drift integrator.
 
-In the small build one channel draw in eight at +/-2.5 GHz shows an NCO
-jitter of 0.013 sample rms, against at most 0.0089 before the frequency
-change. The timing settings of the small build did not change, and this was
-not looked into.
+The small-build NCO jitter of 0.013 sample rms in one draw in eight at
++/-2.5 GHz (draw 7, 0.0130 at +2.5 GHz and 0.0119 at -2.5 GHz), against at
+most 0.0089 on an earlier tree, came from the measurement window and not from
+a loop. The harness took the jitter over the four superframes of the BER
+count, which are 512 cycles in the small build and 256 in the large build.
+With ki = 0 and the detector slope of about 1,200 per sample, the integral
+path gives the small-build timing loop a natural period of about 2,100
+cycles by estimate. A window of a few hundred cycles therefore sees only part
+of the error, reads low, and gives a figure that depends on where it falls.
+Over 65,536 cycles from the same start,
+draws 7 and 3 at +2.5 GHz give 0.0102 and 0.0101 sample rms, where the short
+window gave 0.0130 and 0.0049 (``build/acquisition/acquire 64 spread draw=7
+draws=1 spread_cfo=2.5 jitter_cycles=65536``, the binary of ``make
+acquisition``, and ``jitter_cycles=512`` for the short window).
+
+The frequency unit plays no part, because the timing loop closes ahead of it.
+Draw 7 gives 0.0130 or 0.0131 at +2.5 GHz and 0.0118 or 0.0119 at -2.5 GHz on
+the trees before the drift integrator, before the frequency gains were reset
+to 6/1/3 and before the pilot-pair tracking (``acquire 64 spread draws=8
+spread_cfo=2.5`` and ``spread_cfo=-2.5``, built from each tree as ``make
+acquisition`` builds it). The figures moved with the
+half-up rounding of the Gram-Schmidt steps in the ingest model, which changes
+every sample. With that rounding undone on the present tree, draw 7 at
++2.5 GHz locks at 695,936 symbols instead of 671,360, and its jitter reads
+0.0072 over the short window and 0.0093 over 8,192 cycles, against 0.0130 and
+0.0101 with the rounding. The 0.0089 was draw 1 at 0 GHz on the tree before
+the rounding. Over 8,192 cycles the eight small-build draws give 0.0069 to
+0.0127 sample rms at +/-2.5 GHz without the rounding and 0.0074 to 0.0118 with
+it, so the jitter itself did not change.
+
+The harness now takes the NCO jitter over 8,192 cycles from the start of the
+BER count, and ``jitter_cycles=`` sets another length. The cold-start table
+above gives that window. A small-build draw takes 6 to 8 s of model time
+instead of 3 to 5 s, a large-build draw 13 to 17 s instead of about 7 s, and
+the whole of ``make acquisition DRAWS=8`` took 12.5 minutes of wall time.
 
 Only 6 bits of the timing phase reach the interpolator (1/64 sample). When
 the phase dithers across a step the timing error reaches 1/128 sample, which

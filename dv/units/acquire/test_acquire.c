@@ -16,6 +16,9 @@
 #define ACQ_PULL_IN_PPM 0.5
 #define ACQ_DRAW_SEED_STEP 1009
 
+/* Length of the NCO jitter window, never shorter than the BER count */
+static long long jitter_cycles = 8192;
+
 /* Format of a single case, QPSK unless overridden */
 static int acq_format = MSL_FMT_QPSK;
 
@@ -333,8 +336,8 @@ static void bench_cycle(acq_bench_t *b) {
     if (fabs(residual_ppm(b)) > ACQ_PULL_IN_PPM) b->pull_in_end = b->cycle;
   }
 
-  /* Compare the NCO with the channel delay of the block now entering */
-  if (b->watch_jitter && b->counting) {
+  /* Compare the NCO with the channel delay of the block now entering, from the start of the BER count */
+  if (b->watch_jitter && (b->counting || b->jitter_count > 0)) {
     double nco = (double)msl_wrap((probe->timing.tim_status >> 16) & 0x3ff, 10) +
                  (probe->timing.tim_status & 0xffff) / 65536.0;
     double applied = (double)msl_wrap((probe->timing.tim_status >> 16) & 0x3ff, 10) +
@@ -679,6 +682,10 @@ static int acq_run(const acq_case_t *tc, acq_result_t *r) {
   /* Locked traffic */
   b->watch_jitter = 1;
   measure_ber(b, ACQ_BER_SUPERFRAMES, &r->bits, &r->errors);
+
+  /* Keep the jitter window open past the BER count. The timing loop has a natural period of 1,500
+     to 2,100 cycles, so a window of a few superframes reads low and scatters. */
+  if (b->jitter_count < jitter_cycles) run_cycles(b, jitter_cycles - b->jitter_count);
   b->watch_jitter = 0;
   if (b->jitter_count > 1) {
     double mean = b->jitter_sum / b->jitter_count, applied_mean = b->applied_sum / b->jitter_count;
@@ -858,6 +865,7 @@ static int acq_override(acq_case_t *tc, const char *text) {
   else if (!strcmp(name, "spread_cfo")) spread_ghz = value;
   else if (!strcmp(name, "draw")) acq_draw = (int)value;
   else if (!strcmp(name, "draws")) acq_draws = (int)value;
+  else if (!strcmp(name, "jitter_cycles")) jitter_cycles = (long long)value;
   else if (!strcmp(name, "tau")) tc->timing_phase = value;
   else if (!strcmp(name, "format")) acq_format = (int)value;
   else if (!strcmp(name, "kp")) cold_kp = (int)value;

@@ -77,6 +77,9 @@ static int twin_passes = 2;
 static int twin_shift = -1;
 static int twin_limit = -1;
 
+/* Tap count of the equalizer twin, the build's own when zero */
+static int twin_taps = 0;
+
 /* Twins and genies that stand in for units of the chain */
 typedef struct {
   int p;
@@ -507,6 +510,8 @@ static void ideal_hook(void *context, int routed, msl_rx_ports_t *ports) {
   else ideal_outputs(d, ports->now);
 }
 
+static void ideal_destroy(pen_ideal_t *d);
+
 static pen_ideal_t *ideal_create(int p, int fmt, unsigned ideal, double cfo_hz) {
   pen_ideal_t *d = (pen_ideal_t *)calloc(1, sizeof(*d));
   msl_geom_t geom;
@@ -523,6 +528,14 @@ static pen_ideal_t *ideal_create(int p, int fmt, unsigned ideal, double cfo_hz) 
   if (ideal & PEN_EQUALIZER) {
     d->equalizer = msl_equalizer_float_create(p);
     if (d->equalizer) msl_equalizer_float_set_err_latency(d->equalizer, d->err_latency);
+    if (d->equalizer && twin_taps && msl_equalizer_float_set_taps(d->equalizer, twin_taps) != 0) {
+      msl_equalizer_float_destroy(d->equalizer);
+      d->equalizer = NULL;
+    }
+    if (!d->equalizer) {
+      ideal_destroy(d);
+      return NULL;
+    }
   }
   if (ideal & PEN_FREQ_TWIN) {
     d->freq = msl_freq_float_create(p);
@@ -586,6 +599,8 @@ typedef struct {
   long long turned_errors;
   long long sub_errors;
   double axis_turn;
+  double input_power;
+  long long input_samples;
   int label_of_point[64];
   int point_of_label[64];
   int point_re[64];
@@ -639,6 +654,14 @@ static int decide_label(const pen_bench_t *b, int re, int im) {
 static void record_frame(pen_bench_t *b) {
   const msl_rx_probe_t *probe = msl_rx_probe(b->model);
   int tag = probe->frame.frm_tag, bidx, k;
+
+  /* Sum the power of the equalizer input */
+  if (b->counting && ((probe->cdc.cdc_tag >> MSL_TAG_VALID) & 1)) {
+    for (k = 0; k < 4 * b->p; k++)
+      b->input_power += (double)probe->cdc.cdc_x[k] * probe->cdc.cdc_x[k] +
+                        (double)probe->cdc.cdc_y[k] * probe->cdc.cdc_y[k];
+    b->input_samples += 4 * b->p;
+  }
   if (!((tag >> MSL_TAG_VALID) & 1)) return;
   bidx = (tag >> MSL_TAG_BIDX_LSB) & ((1 << MSL_W_BIDX) - 1);
   if ((probe->equalizer.eq_tag >> MSL_TAG_VALID) & 1) {
@@ -938,6 +961,10 @@ static int pen_run(const pen_case_t *tc) {
   }
   printf("curve P=%d format=%s channel=%s ideal=%s: cold start at Es/N0 %.2f dB\n", tc->p,
          format_name[tc->fmt], tc->channel, ideal, tc->acquire_esn0);
+  if (twin_taps) printf("  equalizer twin with %d taps\n", twin_taps);
+  if (settings.cd_margin_hz < 0.0) printf("  dispersion bank passes every bin\n");
+  else if (settings.cd_margin_hz != 2.5e9)
+    printf("  dispersion bank passband %.2f GHz beyond the signal edge\n", settings.cd_margin_hz / 1e9);
   b->rst_n = 0;
   run_cycles(b, PEN_RESET_CYCLES);
   b->rst_n = 1;
@@ -968,6 +995,8 @@ static int pen_run(const pen_case_t *tc) {
     memset(b->fit_count, 0, sizeof(b->fit_count));
     b->slip_blocks = b->slip_errors = b->turned_errors = b->sub_errors = 0;
     b->axis_turn = 0.0;
+    b->input_power = 0.0;
+    b->input_samples = 0;
     b->counting = 1;
     while (superframes < tc->max_superframes &&
            (superframes < tc->min_superframes || b->errors < tc->target_errors)) {
@@ -989,7 +1018,7 @@ static int pen_run(const pen_case_t *tc) {
     printf("point P=%d format=%s channel=%s ideal=%s esn0=%.2f bits=%lld errors=%lld "
            "ideal_demap_errors=%lld superframes=%lld losses=%lld mer_eq=%.2f mer_frame=%.2f "
            "gain_eq=%.4f gain_frame=%.4f phase_rms=%.2f slip_blocks=%lld/%lld slip_errors=%lld "
-           "turned_errors=%lld sub_errors=%lld axis_turn=%.1f\n",
+           "turned_errors=%lld sub_errors=%lld axis_turn=%.1f eq_input_power=%.0f\n",
            tc->p, format_name[tc->fmt], tc->channel, ideal, tc->esn0[k], b->bits, b->errors,
            b->ideal_errors, superframes, losses,
            b->fit_error[0] > 0 ? 10 * log10(b->fit_signal[0] / b->fit_error[0]) : 99.0,
@@ -998,7 +1027,8 @@ static int pen_run(const pen_case_t *tc) {
            b->fit_count[1] ? b->fit_gain[1] / b->fit_count[1] : 0.0,
            b->fit_count[1] ? sqrt(b->fit_phase[1] / b->fit_count[1]) * 180.0 / M_PI : 0.0, b->slip_blocks,
            b->fit_count[1], b->slip_errors, b->turned_errors, b->sub_errors,
-           b->fit_count[0] ? b->axis_turn / b->fit_count[0] * 180.0 / M_PI : 0.0);
+           b->fit_count[0] ? b->axis_turn / b->fit_count[0] * 180.0 / M_PI : 0.0,
+           b->input_samples ? b->input_power / b->input_samples : 0.0);
     if (b->bits == 0) fails++;
   }
   printf("  %.1f s of model time, %d APB errors\n", (double)(clock() - begin) / CLOCKS_PER_SEC,
@@ -1097,6 +1127,8 @@ static int pen_override(pen_case_t *tc, const char *text) {
   else if (!strcmp(name, "window")) tc->window_code = (int)number;
   else if (!strcmp(name, "adc_gain")) tc->adc_gain = number;
   else if (!strcmp(name, "mu_dd")) settings.mu_dd = (uint32_t)number;
+  else if (!strcmp(name, "taps")) twin_taps = (int)number;
+  else if (!strcmp(name, "cd_margin")) settings.cd_margin_hz = number * 1e9;
   else if (!strcmp(name, "kp")) cold_kp = (int)number;
   else if (!strcmp(name, "track_kp")) track_kp = (int)number;
   else if (!strcmp(name, "passes")) twin_passes = (int)number;
@@ -1139,6 +1171,10 @@ int main(int argc, char **argv) {
   }
   if (tc.p == 64 && tc.fmt == MSL_FMT_QAM64) {
     printf("TEST FAILED: the small build has no 64QAM\n");
+    return 2;
+  }
+  if (twin_taps && !(tc.ideal & PEN_EQUALIZER)) {
+    printf("TEST FAILED: taps sets the equalizer twin, so ideal must hold equalizer\n");
     return 2;
   }
   if (tc.acquire_esn0 == 0.0) tc.acquire_esn0 = tc.esn0[0];
