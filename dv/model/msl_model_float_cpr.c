@@ -9,7 +9,8 @@
 #define CPRF_STAGES 3
 #define CPRF_SUBS (MSL_P_MAX / MSL_SUB_LEN)
 #define CPRF_TURN (2.0 * 3.14159265358979323846)
-#define CPRF_REACH (8191.0 / 65536.0)
+#define CPRF_REACH (8127.0 / 65536.0)
+#define CPRF_SPREAD (4096.0 / 65536.0)
 
 typedef struct {
   int valid;
@@ -156,7 +157,9 @@ static void cprf_correlate(msl_cpr_float_t *model, cprf_block_t *blk, int stage)
   }
 }
 
-/* Window sum of a per-sub-block quantity, cut to the sub-blocks of the same epoch and validity */
+/* Window sum of a per-sub-block quantity, cut to the sub-blocks of the same epoch and validity. A
+   refinement window also drops a sub-block whose phase before the pass is a quarter quadrant or more
+   from that of the centre, so that a window across an unwrap slip does not split the difference. */
 static void cprf_window(msl_cpr_float_t *model, long long index, int j, int pol, int kind,
                         double *sum_x, double *sum_y) {
   int subs = model->geom.sub_blocks;
@@ -170,6 +173,11 @@ static void cprf_window(msl_cpr_float_t *model, long long index, int j, int pol,
     if (i < 0) continue;
     member = cprf_block(model, i / subs);
     if (member->epoch != cur->epoch || member->valid != cur->valid) continue;
+    if (kind >= 0) {
+      double spread = member->phase[kind][pol][i % subs] - cur->phase[kind][pol][j];
+      spread -= floor(spread + 0.5);
+      if (fabs(spread) >= CPRF_SPREAD) continue;
+    }
     if (kind < 0) {
       *sum_x += member->psum[pol][i % subs];
       *sum_y += member->qsum[pol][i % subs];
