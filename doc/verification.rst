@@ -2804,8 +2804,10 @@ unit's port widths.
 
 The carrier recovery twin follows the specification in floating point. It
 lifts the inner ring without a clamp, runs both refinement passes in 32QAM and
-64QAM with the correction held below an eighth of a turn from the PCPE phase,
-and takes the decision error for the equalizer from the PCPE stage. Three
+64QAM with each window cut at a quarter quadrant of phase and the correction
+held to 8127 units from the PCPE phase, and takes the decision error for the
+equalizer from the PCPE stage. The fixed model measured in this section
+predates the cut and the limit of 8127, and holds its correction to 8191. Three
 settings of the harness change the twin for an experiment and never the design
 or the fixed model. They are given on the ``test_penalty`` command line:
 
@@ -3416,7 +3418,7 @@ Programmable Circuit*, Section 3, where magnitude scaling saves more than
 2 dB for 32QAM.
 
 With both refinement passes in the twin (``passes=2``) and no magnitude
-scaling, 32QAM still levels off between 1.5e-2 and 1.8e-2 from 22 to 26 dB
+scaling, 32QAM still levels off between 1.6e-2 and 1.9e-2 from 22 to 26 dB
 in both builds, so the passes do not replace the lift. With the passes,
 L = 50 and L = 56 compare as below, over the same channel seeds.
 
@@ -3429,24 +3431,27 @@ L = 50 and L = 56 compare as below, over the same channel seeds.
      - At 1e-3 (same seeds)
    * - large
      - 50
-     - 0.97, 0.84, 0.92
-     - 0.66, 0.62, 0.66
+     - 1.01, 0.87, 0.96
+     - 0.73, 0.70, 0.67
    * - large
      - 56
-     - 1.22, 1.03, 1.12
-     - 0.70, 0.66, 0.80
+     - 1.27, 1.11, 1.21
+     - 0.76, 0.66, 0.83
    * - small
      - 50
-     - 1.36, 1.33
-     - 1.35, 1.29
+     - 1.45, 1.36
+     - 1.45, 1.32
    * - small
      - 56
-     - 1.55, 1.53
-     - 1.20, 1.28
+     - 1.62, 1.56
+     - 1.32, 1.36
 
-L = 50 gains 0.19 to 0.25 dB at 1e-2 on every seed, which is about the
+L = 50 gains 0.17 to 0.26 dB at 1e-2 on every seed, which is about the
 spread between seeds, and nothing consistent at 1e-3, where the budget
-applies. L = 56 therefore stays in the specification.
+applies. L = 56 therefore stays in the specification. The twin of this table
+cuts each refinement window at a quarter quadrant and holds the correction to
+8127. Without the cut and with 8191 it gave the same picture, 0.19 to 0.25 dB
+in favour of L = 50 at 1e-2 and none at 1e-3.
 
 The small build has an equalizer-output MER 0.9 to 1.8 dB below the large
 build's on AWGN at 35 dB, which comes from its 11 taps (see Equalizer MER of
