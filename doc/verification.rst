@@ -1894,7 +1894,7 @@ the spread of one run.
      - ``model_cpr_accuracy``
    * - Receiver model against its floating-point twin, equalizer to LLRs,
        A = 96, 200 kHz
-     - At most 0.04 dB at BER 1e-2 (32QAM, large build), every format of both
+     - At most 0.05 dB at BER 1e-2 (16QAM), every format of both
        builds (limit 0.3), with the refinement passes. Each Es/N0 point is
        scored over 40 superframes after 8,192 blocks of convergence (1.26
        million bits per point for QPSK, 2.52 million for 16QAM, 3.15 million
@@ -2645,23 +2645,23 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
      - -0.28 to 0.16
      - pass
    * - small
-     - 32QAM, cold start at 25 dB
-     - 19.40
-     - 19.55
-     - -0.15
-     - -0.27 to -0.03
+     - 32QAM
+     - 19.33
+     - 19.43
+     - -0.09
+     - -0.19 to 0.01
      - pass
 
 The table comes from the whole-chain step of ``make accuracy PENALTY_JOBS=2``
 (``penalty.py --mode accuracy``) on a loaded machine, on the tree with the
-refinement passes in the fixed model and its twin. The 32QAM rows need a
-cold start at 25 dB, so they come from ``penalty.py --mode accuracy --builds
-small --formats 32QAM --acquire 25`` and ``--builds large --formats 32QAM
---acquire 25 --seed 3000`` at ``--jobs 2``. Large-build 64QAM is now
-0.10 dB from its twin, where the single-stage tree gave 0.38 dB with this
-channel draw. In the small build at 32QAM the twin chain gave no valid LLR
-within 3,000,000 symbols from the cold start at 21 dB, so that row starts at
-25 dB, where both chains lock. In the large build at 32QAM neither chain
+refinement passes in the fixed model and its twin. The large-build 32QAM
+row needs a cold start at 25 dB and another channel seed, so it comes from
+``penalty.py --mode accuracy --builds large --formats 32QAM --acquire 25
+--seed 3000`` at ``--jobs 2``. Large-build 64QAM is now 0.10 dB from its
+twin, where the single-stage tree gave 0.38 dB with this channel draw. In the
+small build at 32QAM a twin without the phase cut of the refinement window
+gave no valid LLR within 3,000,000 symbols from the cold start at 21 dB, and
+-0.15 dB from a cold start at 25 dB. In the large build at 32QAM neither chain
 locked from 21 dB with the default channel seed. From 25 dB the fixed chain
 did not lock with the default seed and the twin chain did not lock with seed
 2000, and both locked with seed 3000, which gives the row. These misses are
@@ -2697,9 +2697,9 @@ target).
    * - large
      - 32QAM
      - 19.48
-     - 19.44
-     - 0.04
-     - 0.03 to 0.06
+     - 19.46
+     - 0.02
+     - 0.00 to 0.04
    * - large
      - 64QAM
      - 20.88
@@ -2721,9 +2721,9 @@ target).
    * - small
      - 32QAM
      - 19.52
-     - 19.53
-     - -0.01
-     - -0.03 to 0.01
+     - 19.56
+     - -0.04
+     - -0.06 to -0.02
 
 Every format of both builds is within 0.05 dB of its twin, and no
 floating-point point lies below theory. The regression version
@@ -3333,8 +3333,8 @@ The small-build loss does not come from the rounding of one stage. Scored
 the same way with seed 1000, the equalizer stand-in gives 1.62 dB at 1e-2
 and 1.40 dB at 1e-3, the frequency genie 1.61 and 1.20 dB, the carrier
 recovery twin 1.55 and 1.20 dB, and every stage replaced at once
-(``ideal=all``) 1.62 and 1.23 dB. With every stage replaced the large build
-gives 1.15 and 0.69 dB. The small build runs at half the symbol rate, so the
+(``ideal=all``) 1.66 and 1.26 dB. With every stage replaced the large build
+gives 1.17 and 0.70 dB. The small build runs at half the symbol rate, so the
 same 200 kHz of linewidth doubles the phase-noise variance per symbol over
 the window of A = 96, and its 11 equalizer taps leave a lower MER. Which of
 the two sets the difference was not isolated.
@@ -4246,7 +4246,7 @@ On the single-stage tree ``model_rx_accuracy`` failed on small-build 32QAM,
 0.69 dB from the floating-point twin at BER 1e-2, because both chains
 levelled off just under 1e-2. With the refinement passes the sweep step of
 ``make accuracy`` puts every format of both builds within 0.05 dB, small-build
-32QAM at -0.01 dB (see Whole-receiver accuracy), and its 32QAM and 64QAM
+32QAM at -0.04 dB (see Whole-receiver accuracy), and its 32QAM and 64QAM
 sweeps now start at 17.5 and 19.0 dB so that they cross 1e-2. The regression
 test passed on the same tree (``dv/run_tests.sh --list dv/long_tests.list
 model_rx_accuracy model_cpr_accuracy``), every format of both builds within
@@ -4254,9 +4254,9 @@ model_rx_accuracy model_cpr_accuracy``), every format of both builds within
 regress`` confirms the pass.
 
 The whole-chain step of ``make accuracy`` passes for every format that
-locks, at most 0.24 dB from the twin. 32QAM in both builds needs a cold start
-at 25 dB and, in the large build, a channel seed with which both chains
-lock.
+locks, at most 0.24 dB from the twin. Large-build 32QAM locks in neither
+chain from 21 dB with the default channel seed, and its row needs a cold
+start at 25 dB and a channel seed with which both chains lock.
 
 Frequency loop
 ^^^^^^^^^^^^^^
