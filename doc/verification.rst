@@ -2619,9 +2619,9 @@ The penalty at BER 1e-2 must be at most 0.3 dB for every format of each build.
    * - large
      - 32QAM, cold start at 25 dB, channel seed 3000
      - 18.64
-     - 18.41
-     - 0.24
-     - 0.10 to 0.38
+     - 18.38
+     - 0.26
+     - 0.19 to 0.33
      - pass
    * - large
      - 64QAM
@@ -4254,7 +4254,7 @@ model_rx_accuracy model_cpr_accuracy``), every format of both builds within
 regress`` confirms the pass.
 
 The whole-chain step of ``make accuracy`` passes for every format that
-locks, at most 0.24 dB from the twin. Large-build 32QAM locks in neither
+locks, at most 0.26 dB from the twin. Large-build 32QAM locks in neither
 chain from 21 dB with the default channel seed, and its row needs a cold
 start at 25 dB and a channel seed with which both chains lock.
 
