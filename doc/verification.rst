@@ -1887,7 +1887,7 @@ the spread of one run.
        ``top_fmt_qpsk_small``, ``top_fmt_qam16_small``,
        ``top_fmt_qpsk_large``, ``top_fmt_qam16_large``
    * - CPR fixed-point penalty against its floating-point twin
-     - At most 0.03 dB at BER 1e-2, every format, A = 96, 200 kHz, with the
+     - At most 0.02 dB at BER 1e-2, every format, A = 96, 200 kHz, with the
        refinement passes in both (P = 128, 64 and 32, 50,000 symbols per
        point), measured by running ``model_cpr_accuracy`` alone with
        ``dv/run_tests.sh``.
@@ -2728,7 +2728,7 @@ target).
 Every format of both builds is within 0.05 dB of its twin, and no
 floating-point point lies below theory. The regression version
 ``model_rx_accuracy`` (P = 32 testbench, 6 superframes after 768 blocks)
-passed on the same tree with every format within 0.08 dB.
+passed on the same tree with every format within 0.10 dB.
 
 Implementation penalty
 ----------------------
@@ -4250,7 +4250,7 @@ levelled off just under 1e-2. With the refinement passes the sweep step of
 sweeps now start at 17.5 and 19.0 dB so that they cross 1e-2. The regression
 test passed on the same tree (``dv/run_tests.sh --list dv/long_tests.list
 model_rx_accuracy model_cpr_accuracy``), every format of both builds within
-0.08 dB. It stays in the known-failures list until a complete ``make
+0.10 dB. It stays in the known-failures list until a complete ``make
 regress`` confirms the pass.
 
 The whole-chain step of ``make accuracy`` passes for every format that
