@@ -11,7 +11,7 @@
 #define PEN_SF_RING 8
 #define PEN_RESET_CYCLES 10
 #define PEN_ACQUIRE_LIMIT 3000000LL
-#define PEN_RING 64
+#define PEN_RING 128
 #define PEN_MAX_POINTS 24
 
 /* Stages that can be made ideal */
@@ -72,6 +72,11 @@ static int track_kp = 2;
 
 static uint32_t timing_kp(int p) { return msl_harness_timing_kp(p, cold_kp); }
 
+/* Refinement passes and 32QAM lift of the carrier recovery twin, an experiment of this harness only */
+static int twin_passes = 2;
+static int twin_shift = -1;
+static int twin_limit = -1;
+
 /* Tap count of the equalizer twin, the build's own when zero */
 static int twin_taps = 0;
 
@@ -125,6 +130,7 @@ typedef struct {
   int cpr_out_x[PEN_RING][2 * MSL_P_MAX];
   int cpr_out_y[PEN_RING][2 * MSL_P_MAX];
   long long cpr_outputs;
+  long long cpr_misses;
 
   /* Float decision error for the float equalizer, when the whole chain is float */
   long long cycle;
@@ -259,10 +265,13 @@ static void ideal_outputs(pen_ideal_t *d, msl_rx_probe_t *now) {
     now->freq.frq_est = d->freq_est[slot];
   }
 
-  /* Find the float carrier recovery output of the block that the fixed unit shows */
+  /* Find the float carrier recovery output of the block that the fixed unit shows. Search only
+     near the unit's own latency, because a tag repeats every superframe. */
   if ((d->ideal & PEN_CPR) && ((now->cpr.cpr_tag >> MSL_TAG_VALID) & 1)) {
-    long long n;
-    for (n = d->cpr_outputs - 1; n >= 0 && n >= d->cpr_outputs - PEN_RING; n--) {
+    long long n, newest = d->cpr_calls - msl_cpr_latency(p) + 2;
+    int found = 0;
+    if (newest > d->cpr_outputs - 1) newest = d->cpr_outputs - 1;
+    for (n = newest; n >= 0 && n >= newest - 4 && n >= d->cpr_outputs - PEN_RING + 4; n--) {
       int slot = (int)(n % PEN_RING);
       if (d->cpr_out_tag[slot] == now->cpr.cpr_tag) {
         int refined = 0;
@@ -274,9 +283,11 @@ static void ideal_outputs(pen_ideal_t *d, msl_rx_probe_t *now) {
           memcpy(now->cpr.cpr_x, d->cpr_out_x[slot], sizeof(int) * 2 * p);
           memcpy(now->cpr.cpr_y, d->cpr_out_y[slot], sizeof(int) * 2 * p);
         }
+        found = 1;
         break;
       }
     }
+    if (!found) d->cpr_misses++;
   }
 }
 
@@ -470,7 +481,8 @@ static void ideal_inputs(pen_ideal_t *d, msl_rx_ports_t *ports) {
     memcpy(d->cpr_raw_y[d->cpr_calls % PEN_RING], u->frq_y, sizeof(int) * 2 * p);
     if (msl_cpr_float_block(d->cpr, fmt, window, (u->frq_tag >> MSL_TAG_VALID) & 1,
                             (u->frq_tag >> MSL_TAG_EPOCH) & 1, in_x, in_y, out_x, out_y, phase)) {
-      int slot = (int)(d->cpr_outputs % PEN_RING), from = (int)((d->cpr_calls - d->ahead) % PEN_RING);
+      int slot = (int)(d->cpr_outputs % PEN_RING);
+      int from = (int)((d->cpr_calls - msl_cpr_float_delay(d->cpr)) % PEN_RING);
       d->cpr_out_tag[slot] = d->cpr_in_tag[from];
       d->cpr_out_fmt[slot] = fmt;
       d->cpr_out_window[slot] = window;
@@ -479,7 +491,13 @@ static void ideal_inputs(pen_ideal_t *d, msl_rx_ports_t *ports) {
       to_port(out_x, d->cpr_out_x[slot], 2 * p, MSL_W_SYM);
       to_port(out_y, d->cpr_out_y[slot], 2 * p, MSL_W_SYM);
       d->cpr_outputs++;
-      if (d->ideal & PEN_EQUALIZER) float_error(d, fmt, d->cpr_out_tag[slot], out_x, out_y);
+
+      /* Take the equalizer error from the PCPE stage, as the unit does */
+      if (d->ideal & PEN_EQUALIZER) {
+        double pcpe_x[2 * MSL_P_MAX], pcpe_y[2 * MSL_P_MAX];
+        msl_cpr_float_pcpe(d->cpr, pcpe_x, pcpe_y);
+        float_error(d, d->cpr_out_fmt[slot], d->cpr_out_tag[slot], pcpe_x, pcpe_y);
+      }
     }
     d->cpr_calls++;
   }
@@ -523,7 +541,16 @@ static pen_ideal_t *ideal_create(int p, int fmt, unsigned ideal, double cfo_hz) 
     d->freq = msl_freq_float_create(p);
     if (d->freq) msl_freq_float_format(d->freq, fmt);
   }
-  if (ideal & PEN_CPR) d->cpr = msl_cpr_float_create(p);
+  if (ideal & PEN_CPR) {
+    d->cpr = msl_cpr_float_create(p);
+    if (!d->cpr) return NULL;
+
+    /* The decision-directed stand-ins refine the PCPE stage alone */
+    msl_cpr_float_set_passes(d->cpr, (ideal & (PEN_CPR_DD | PEN_CPR_DD2)) ? 0 : twin_passes);
+    if (twin_shift >= 0 || twin_limit >= 0)
+      msl_cpr_float_set_lift(d->cpr, MSL_FMT_QAM32, twin_shift >= 0 ? twin_shift : 3,
+                             twin_limit >= 0 ? twin_limit : 56);
+  }
   return d;
 }
 
@@ -1007,6 +1034,12 @@ static int pen_run(const pen_case_t *tc) {
   printf("  %.1f s of model time, %d APB errors\n", (double)(clock() - begin) / CLOCKS_PER_SEC,
          b->apb_errors);
   if (b->apb_errors) fails++;
+
+  /* A block that the stand-in could not match would leave the fixed output in its place */
+  if (b->ideal && b->ideal->cpr_misses) {
+    printf("FAIL carrier recovery stand-in missed %lld valid blocks\n", b->ideal->cpr_misses);
+    fails++;
+  }
   bench_free(b);
   return fails;
 }
@@ -1098,6 +1131,9 @@ static int pen_override(pen_case_t *tc, const char *text) {
   else if (!strcmp(name, "cd_margin")) settings.cd_margin_hz = number * 1e9;
   else if (!strcmp(name, "kp")) cold_kp = (int)number;
   else if (!strcmp(name, "track_kp")) track_kp = (int)number;
+  else if (!strcmp(name, "passes")) twin_passes = (int)number;
+  else if (!strcmp(name, "lift")) twin_shift = (int)number;
+  else if (!strcmp(name, "limit")) twin_limit = (int)number;
   else if (!strcmp(name, "ki")) settings.tim_ki = (uint32_t)number;
   else if (!strcmp(name, "kc")) settings.frq_kc = (uint32_t)number;
   else if (!strcmp(name, "fkp")) settings.frq_kp = (uint32_t)number;
