@@ -272,3 +272,70 @@ requirements and the changed design.
      - Listed. The sequencer passes through HOLD only on a relock through the
        frame step.
      - ``make acquisition``
+
+Carrier recovery refinement
+---------------------------
+
+The carrier recovery lost its 32QAM lift clamp and gained two
+decision-directed refinement passes after the PCPE stage, in 32QAM and 64QAM.
+A reviewer who had only the requirements and the changed design worked cases
+through it, and the plan's own review had raised the first row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 35 27
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 32QAM on the acceptance channel. Every LLR would be derotated by the
+       PCPE phase plus a decision-directed correction, which the reference
+       circuit does not have, at about 1,000 more real multipliers a pass in
+       the large build, with no target shown to fail with PCPE alone.
+     - medium
+     - The PCPE stage was first brought to the reference: the lift clamp was
+       removed, and the lift and L were chosen again in the twin (k = 3 with
+       L = 56 and 28 stays). 32QAM still missed its penalty budget, so the
+       passes were added, and the specification records the departure and
+       the figures.
+     - ``make penalty`` (lift and threshold sweep, one and two passes)
+   * - A refinement window that spans a quadrant slip of the PCPE unwrap.
+       Each term lies near its own sub-block's phase, so the sums on the two
+       sides are a quarter turn apart and the correction of every sub-block
+       near the slip lands between them (45° at the slip, 5° to 43° around
+       it), where the pilots cannot remove it. A floating-point model of the
+       passes gave 77 to 220 symbol errors per polarization against 27 to 30
+       with the PCPE stage alone.
+     - high
+     - Each pass leaves out of its window every sub-block whose phase before
+       the pass is a quarter quadrant (4096) or more from the centre's.
+     - ``cpr_slip_p32``
+   * - The correction limit of 8191 with the sine table read at φ >> 6. A PCPE
+       phase of 63 modulo 64 and c = 8191 rotate exactly 128 table steps, an
+       eighth of a turn, from the PCPE rotation, so a pilot lands on an axis.
+     - low
+     - The limit is 8127, so the applied rotation stays within 127 table
+       steps of the PCPE rotation.
+     - ``cpr_slip_p32`` (directed vector at the limit), ``msl_cpr_refine_sva``
+   * - The interface document kept the old latency (L_CPR 28 and 29, L 134
+       and 129, 125 at P = 32) after the passes added 54 to 60 cycles.
+     - medium
+     - The latency table now gives L_CPR 82 and 85 and L 188 and 185, and 185
+       at P = 32.
+     - ``top_e2e_p32`` and the other top-level tests, which check the latency
+       of every beat
+   * - With L = 188 in the large build, a commit travels into the second
+       superframe after its boundary past the decision point, so a commit
+       named three superframes after the last one is refused, against the
+       interface document's advice for split bank moves.
+     - low
+     - The interface document asks for four superframes between the two
+       commits of a split move in the large build.
+     - ``ctrl_commit`` and ``ctrl_random``, whose model of the travel takes
+       L_PIPE from the build
+   * - The lift bound was stated as (L - 1) 2^k, which is 440 for 32QAM and
+       not the 432 given.
+     - low
+     - The specification gives 432 because the mask leaves only even parts.
+     - ``cpr_limit_exact_p32``, ``msl_cpr_cov_sva``

@@ -125,7 +125,7 @@ Clock and latency
 Every input is sampled and every output is driven on the rising edge of
 ``clk``. Nothing in the datapath stalls, so a block on the ADC ports in cycle
 t leaves on ``m_axis_tdata`` in cycle t + L, where L is the sum of the unit
-latencies below. The reduced P = 32 configuration has L = 125. L does not
+latencies below. The reduced P = 32 configuration has L = 185. L does not
 depend on the format, the window, the dispersion bank or the tap values. A
 beat that is held by backpressure leaves later, as described under "LLR
 output".
@@ -160,7 +160,7 @@ the ingest delay alone, the latency is L + floor((D + d + M) / S), with D the
 rounded NCO delay and M the index of the equalizer tap that carries the
 symbol (the centre tap of the start taps, 7 at P = 32). At P = 32 with a flat
 bank at d = 0 and an NCO delay of zero before the alignment step, that count
-gives 126 cycles for o = 1 to 3 and 125 for every other offset.
+gives 186 cycles for o = 1 to 3 and 185 for every other offset.
 
 .. list-table:: ADC-to-LLR latency in cycles
    :header-rows: 1
@@ -191,8 +191,8 @@ gives 126 cycles for o = 1 to 3 and 125 for every other offset.
      - 4
    * - Carrier phase recovery
      - ``L_CPR``
-     - 28
-     - 29
+     - 82
+     - 85
    * - Frame sync and slip correction
      - ``L_FRM``
      - 5
@@ -203,8 +203,8 @@ gives 126 cycles for o = 1 to 3 and 125 for every other offset.
      - 10
    * - Total
      - L
-     - 134
-     - 129
+     - 188
+     - 185
 
 The specification limit is 600 cycles.
 
@@ -353,7 +353,11 @@ the large build, while half a sample stays inside it in every build.
 To move more than half a sample, split the move into steps of at most half a
 sample and commit each step with its own bank. The equalizer can need the two
 superframes after the one that starts at the boundary to unlearn a step, so
-the superframes that you name for two steps must be at least three apart. A
+the superframes that you name for two steps must be at least three apart, and
+four apart in the large build. A commit travels through the pipeline for L
+cycles after its boundary, which in the large build ends after the decision
+point of the second superframe after it, so the next commit can name the
+fourth superframe at the earliest. A
 larger decision-directed step (a smaller ``CFG_EQ.MU_DD`` code) shortens the
 unlearning where the update loop is a small part of the superframe, as at
 P = 32. It does not help in the large build, where the loop delay and not the
