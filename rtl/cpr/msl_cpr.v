@@ -106,10 +106,11 @@ module msl_cpr (
   wire [SUB_BLOCKS*16-1:0] cpr_sin_x;
   wire [SUB_BLOCKS*16-1:0] cpr_cos_y;
   wire [SUB_BLOCKS*16-1:0] cpr_sin_y;
-  reg [W_PH-1:0] cpr_phase_x_s1;
-  reg [W_PH-1:0] cpr_phase_y_s1;
-  reg [W_PH-1:0] cpr_phase_x_s2;
-  reg [W_PH-1:0] cpr_phase_y_s2;
+  reg [W_SUB_PH-1:0] cpr_phase_x_s1;
+  reg [W_SUB_PH-1:0] cpr_phase_y_s1;
+  reg [W_SUB_PH-1:0] cpr_phase_x_s2;
+  reg [W_SUB_PH-1:0] cpr_phase_y_s2;
+  wire [2*PASSES*W_SUB_PH-1:0] cpr_prior_phase;
   reg [W_PH_BUS-1:0] cpr_ph_s1;
   reg [W_PH_BUS-1:0] cpr_ph_s2;
   reg [W_PH_BUS-1:0] cpr_theta_x_s3;
@@ -275,6 +276,10 @@ module msl_cpr (
   assign cpr_phase_chain[(PASSES+1)*W_SUB_PH+:W_SUB_PH] = cpr_sub_phase_y;
   assign cpr_pass_chain[0+:W_SYM_BUS] = cpr_pcpe_x;
   assign cpr_pass_chain[(PASSES+1)*W_SYM_BUS+:W_SYM_BUS] = cpr_pcpe_y;
+  assign cpr_prior_phase[0+:W_SUB_PH] = cpr_phase_x_s2;
+  assign cpr_prior_phase[PASSES*W_SUB_PH+:W_SUB_PH] = cpr_phase_y_s2;
+  assign cpr_prior_phase[W_SUB_PH+:W_SUB_PH] = cpr_pass_phase[0+:W_SUB_PH];
+  assign cpr_prior_phase[(PASSES+1)*W_SUB_PH+:W_SUB_PH] = cpr_pass_phase[PASSES*W_SUB_PH+:W_SUB_PH];
 
   genvar pol;
   genvar pass;
@@ -293,6 +298,7 @@ module msl_cpr (
             .line_mask     (cpr_mask_pipe[FIRST-2]),
             .line_enable   (cpr_refine_pipe[FIRST-2]),
             .prev_sym      (cpr_pass_chain[LINK*W_SYM_BUS+:W_SYM_BUS]),
+            .prev_phase    (cpr_prior_phase[(pol*PASSES+pass)*W_SUB_PH+:W_SUB_PH]),
             .decide_format (cpr_format_pipe[FIRST]),
             .decide_enable (cpr_refine_pipe[FIRST]),
             .product_enable(cpr_refine_pipe[FIRST+1]),
@@ -313,10 +319,10 @@ module msl_cpr (
   assign cpr_y   = cpr_pass_chain[(2*PASSES+1)*W_SYM_BUS+:W_SYM_BUS];
   assign cpr_tag = cpr_tag_pipe[STAGE_OUT];
 
-  // Sub-block 0 phase for the error path
+  // Estimator phase of the derotated symbols, for the first pass and the error path
   always @(posedge clk) begin
-    cpr_phase_x_s1 <= cpr_sub_phase_x[W_PH-1:0];
-    cpr_phase_y_s1 <= cpr_sub_phase_y[W_PH-1:0];
+    cpr_phase_x_s1 <= cpr_sub_phase_x;
+    cpr_phase_y_s1 <= cpr_sub_phase_y;
     cpr_phase_x_s2 <= cpr_phase_x_s1;
     cpr_phase_y_s2 <= cpr_phase_y_s1;
     cpr_ph_s1 <= cpr_line_ph;
@@ -335,8 +341,8 @@ module msl_cpr (
       wire signed [15:0] sin_y;
 
       always @(posedge clk) begin
-        cpr_theta_x_s3[lane*W_PH+:W_PH] <= cpr_ph_s2[lane*W_PH+:W_PH] + cpr_phase_x_s2;
-        cpr_theta_y_s3[lane*W_PH+:W_PH] <= cpr_ph_s2[lane*W_PH+:W_PH] + cpr_phase_y_s2;
+        cpr_theta_x_s3[lane*W_PH+:W_PH] <= cpr_ph_s2[lane*W_PH+:W_PH] + cpr_phase_x_s2[W_PH-1:0];
+        cpr_theta_y_s3[lane*W_PH+:W_PH] <= cpr_ph_s2[lane*W_PH+:W_PH] + cpr_phase_y_s2[W_PH-1:0];
       end
 
       msl_sincos u_sincos_x (

@@ -103,15 +103,16 @@ module msl_cpr_est (
       .W_SUB(W_SUB),
       .W_WIN(W_WIN)
   ) u_window (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .sub_p    (sub_p),
-      .sub_q    (sub_q),
-      .blk_valid(sum_valid),
-      .blk_epoch(sum_epoch),
-      .blk_size (sum_size),
-      .win_p    (win_p),
-      .win_q    (win_q)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sub_p     (sub_p),
+      .sub_q     (sub_q),
+      .blk_valid (sum_valid),
+      .blk_epoch (sum_epoch),
+      .blk_size  (sum_size),
+      .next_phase({(SUB_BLOCKS * W_PH) {1'b0}}),
+      .win_p     (win_p),
+      .win_q     (win_q)
   );
 
   // Principal axis angle

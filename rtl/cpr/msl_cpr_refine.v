@@ -8,6 +8,7 @@ module msl_cpr_refine (
     line_mask,
     line_enable,
     prev_sym,
+    prev_phase,
     decide_format,
     decide_enable,
     product_enable,
@@ -38,7 +39,8 @@ module msl_cpr_refine (
   localparam integer LINE_DEPTH = 32;
   localparam integer W_LINE_ADDR = 5;
   localparam integer LINE_DELAY = STAGE_NEXT - 1;
-  localparam signed [W_PH-1:0] STEP_MAX = 16'sd8191;
+  localparam integer PRIOR_DELAY = 6;
+  localparam signed [W_PH-1:0] STEP_MAX = 16'sd8127;
 
   input wire clk;
   input wire rst_n;
@@ -47,6 +49,7 @@ module msl_cpr_refine (
   input wire [CPR_W-1:0] line_mask;
   input wire line_enable;
   input wire [W_SYM_BUS-1:0] prev_sym;
+  input wire [W_SUB_PH-1:0] prev_phase;
   input wire [1:0] decide_format;
   input wire decide_enable;
   input wire product_enable;
@@ -79,6 +82,7 @@ module msl_cpr_refine (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [W_SUB_PH-1:0] phase_pipe[1:STAGE_NEXT];
   reg [SUB_BLOCKS-1:0] empty_pipe[1:ANGLE_DELAY];
+  reg [W_SUB_PH-1:0] prior_pipe[1:PRIOR_DELAY];
   reg [W_SUB_PH-1:0] correction;
   reg [W_SUB_PH-1:0] base_phase;
   reg [W_SUB_PH-1:0] sum_phase;
@@ -92,6 +96,7 @@ module msl_cpr_refine (
   wire [SUB_BLOCKS-1:0] empty;
   integer empty_stage;
   integer phase_stage;
+  integer prior_stage;
 
   genvar lane;
   genvar sub;
@@ -178,20 +183,30 @@ module msl_cpr_refine (
     end
   endgenerate
 
-  // Window sums over the estimator window
+  // Carry the phase of the decisions to one cycle ahead of their sums
+  always @(posedge clk) begin
+    prior_pipe[1] <= prev_phase;
+    for (prior_stage = 2; prior_stage <= PRIOR_DELAY; prior_stage = prior_stage + 1) begin
+      prior_pipe[prior_stage] <= prior_pipe[prior_stage-1];
+    end
+  end
+
+  // Window sums over the estimator window, less the members a quarter quadrant away
   msl_cpr_window #(
-      .W_SUB(W_SUB),
-      .W_WIN(W_WIN)
+      .W_SUB    (W_SUB),
+      .W_WIN    (W_WIN),
+      .PHASE_CUT(1)
   ) u_window (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .sub_p    (sub_re),
-      .sub_q    (sub_im),
-      .blk_valid(sum_valid),
-      .blk_epoch(sum_epoch),
-      .blk_size (sum_size),
-      .win_p    (win_re),
-      .win_q    (win_im)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sub_p     (sub_re),
+      .sub_q     (sub_im),
+      .blk_valid (sum_valid),
+      .blk_epoch (sum_epoch),
+      .blk_size  (sum_size),
+      .next_phase(prior_pipe[PRIOR_DELAY]),
+      .win_p     (win_re),
+      .win_q     (win_im)
   );
 
   // Correlation angle, and a flag for an empty window

@@ -8,6 +8,7 @@ module msl_cpr_window (
     blk_valid,
     blk_epoch,
     blk_size,
+    next_phase,
     win_p,
     win_q
 );
@@ -17,12 +18,14 @@ module msl_cpr_window (
 
   parameter integer W_SUB = 28;
   parameter integer W_WIN = 31;
+  parameter integer PHASE_CUT = 0;
 
   localparam integer BACK = 3;
   localparam integer AHEAD = 4;
   localparam integer SPAN = BACK + AHEAD + 1;
   localparam integer HIST = SPAN - 1;
   localparam integer FLAT = HIST + SUB_BLOCKS;
+  localparam integer W_SUB_PH = SUB_BLOCKS * W_PH;
 
   input wire clk;
   input wire rst_n;
@@ -31,6 +34,10 @@ module msl_cpr_window (
   input wire blk_valid;
   input wire blk_epoch;
   input wire [W_CPR_A-1:0] blk_size;
+  // The phase of the block one cycle ahead of its sums, read only with the phase cut
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [W_SUB_PH-1:0] next_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [SUB_BLOCKS*W_WIN-1:0] win_p;
   output wire [SUB_BLOCKS*W_WIN-1:0] win_q;
 
@@ -75,6 +82,44 @@ module msl_cpr_window (
   genvar centre;
   genvar offset;
 
+  // Phase history one cycle ahead of the sums, and the registered cut of every window member
+  wire [SUB_BLOCKS*SPAN-1:0] phase_near;
+
+  generate
+    if (PHASE_CUT != 0) begin : g_phase
+      reg [HIST*W_PH-1:0] hist_phase;
+      wire [FLAT*W_PH-1:0] flat_phase;
+      reg [SUB_BLOCKS*SPAN-1:0] near_s1;
+
+      assign flat_phase = {next_phase, hist_phase};
+
+      always @(posedge clk) begin
+        hist_phase <= flat_phase[FLAT*W_PH-1-:HIST*W_PH];
+      end
+
+      for (centre = 0; centre < SUB_BLOCKS; centre = centre + 1) begin : g_cut_centre
+        localparam integer MID = BACK + centre;
+
+        for (offset = 0; offset < SPAN; offset = offset + 1) begin : g_offset
+          localparam integer POS = MID - BACK + offset;
+          wire [W_PH-1:0] distance;
+
+          // Keep a member less than a quarter of a quadrant from the centre
+          assign distance = flat_phase[POS*W_PH+:W_PH] - flat_phase[MID*W_PH+:W_PH];
+
+          always @(posedge clk) begin
+            near_s1[centre*SPAN+offset] <= (distance[W_PH-1:W_PH-4] == 4'h0) ||
+                ((distance[W_PH-1:W_PH-4] == 4'hf) && (distance[W_PH-5:0] != {(W_PH - 4) {1'b0}}));
+          end
+        end
+      end
+
+      assign phase_near = near_s1;
+    end else begin : g_no_phase
+      assign phase_near = {(SUB_BLOCKS * SPAN) {1'b1}};
+    end
+  endgenerate
+
   // Sum the window of every centre sub-block
   generate
     for (centre = 0; centre < SUB_BLOCKS; centre = centre + 1) begin : g_centre
@@ -93,6 +138,7 @@ module msl_cpr_window (
         localparam integer POS = MID - BACK + offset;
         wire in_range;
         wire same_epoch;
+        wire near;
         wire keep;
 
         if (offset < BACK) begin : g_back
@@ -104,7 +150,8 @@ module msl_cpr_window (
         end
 
         assign same_epoch = (flat_epoch[POS] == flat_epoch[MID]) && (flat_valid[POS] == flat_valid[MID]);
-        assign keep = in_range && same_epoch;
+        assign near = phase_near[centre*SPAN+offset];
+        assign keep = in_range && same_epoch && near;
         assign terms_p[offset*W_SUB+:W_SUB] = flat_p[POS*W_SUB+:W_SUB] & {W_SUB{keep}};
         assign terms_q[offset*W_SUB+:W_SUB] = flat_q[POS*W_SUB+:W_SUB] & {W_SUB{keep}};
       end
