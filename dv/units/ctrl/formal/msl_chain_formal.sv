@@ -32,7 +32,7 @@ module msl_chain_formal (
   localparam integer AT_DMP = AT_FRM + L_FRM;
   localparam integer BANK_DELAY = 3 * LOG2_NFFT - 1;
   localparam integer FRQ_DEPTH = 15;
-  localparam integer CPR_DEPTH = 35 + 4 / SUB_BLOCKS;
+  localparam integer CPR_DEPTH = L_CPR + 8;
   localparam integer DMP_STAGES = 9;
   localparam integer W_COMMIT = $clog2(BLOCKS_PER_SF) + 1;
   localparam integer W_TRAVEL = $clog2(L_PIPE + 1);
@@ -233,6 +233,7 @@ module msl_chain_formal (
         if (known_of(line[AT_CPR+stage])) begin
           assert (u_top.u_cpr.cpr_format_pipe[stage] == block_cfg[CFG_FMT_LSB+:2]);
           assert (u_top.u_cpr.cpr_size_pipe[stage] == block_cfg[CFG_CPR_A_LSB+:W_CPR_A]);
+          assert (u_top.u_cpr.cpr_refine_pipe[stage] == block_cfg[CFG_FMT_LSB+1]);
         end
       end
     end
