@@ -10,7 +10,8 @@
 #define CPR_ERR_LATENCY 31
 #define CPR_EVM_EXTRA 8
 #define CPR_CORDIC_ITERATIONS 10
-#define CPR_CORRECTION_MAX 8191
+#define CPR_CORRECTION_MAX 8127
+#define CPR_SPREAD_MAX 4096
 #define CPR_RING 32
 #define CPR_SUB_MAX (MSL_P_MAX / MSL_SUB_LEN)
 #define CPR_QUEUE_MAX (CPR_PCPE_LATENCY + 2 * CPR_PASS_LATENCY + CPR_EVM_EXTRA)
@@ -240,6 +241,14 @@ static void window_sums(msl_cpr_model_t *model, long long index, int j, int pol,
     slot = (int)(i % subs);
     if (((member->tag >> MSL_TAG_EPOCH) & 1) != epoch) continue;
     if (((member->tag >> MSL_TAG_VALID) & 1) != valid) continue;
+
+    /* Leave out sub-blocks a quarter quadrant or more from the centre. Across an unwrap slip
+       this keeps each side on its own correction. */
+    if (stage > 0) {
+      int spread = (int)msl_wrap(
+          (int64_t)member->phase[stage - 1][pol][slot] - blk->phase[stage - 1][pol][j], 16);
+      if (spread >= CPR_SPREAD_MAX || spread <= -CPR_SPREAD_MAX) continue;
+    }
     if (stage == 0) {
       *sum_x += member->psum[pol][slot];
       *sum_y += member->qsum[pol][slot];
