@@ -31,7 +31,7 @@ module msl_phase_slip_chk #(
   localparam int SUB_BLOCKS = P / SUB_LEN;
   localparam int LINE = PHASE_LEAD + L_FRM;
   localparam int STEP_MAX = 8192;
-  localparam int CORRECTION_MAX = 8191;
+  localparam int CORRECTION_MAX = 8127;
   localparam int QUARTER = 16384;
   localparam logic [W_PH-1:0] RESET_PHASE = 16'd8192;
   localparam int UNKNOWN = -1;
