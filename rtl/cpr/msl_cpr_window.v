@@ -82,7 +82,8 @@ module msl_cpr_window (
   genvar centre;
   genvar offset;
 
-  // Phase history one cycle ahead of the sums, and the registered cut of every window member
+  // Cut window members by phase. The phase history runs one block ahead of the sums so that
+  // the cut is registered and its subtract stays off the first adder stage.
   wire [SUB_BLOCKS*SPAN-1:0] phase_near;
 
   generate
