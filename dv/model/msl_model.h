@@ -586,6 +586,12 @@ int msl_cpr_latency(int p);
 /* PCPE phase of sub-block 0 of the block now on cpr_x (pol 0) or cpr_y (pol 1), before the passes */
 int msl_cpr_pcpe_phase(const msl_cpr_model_t *model, int pol);
 
+/* PCPE (stage 0) or second pass (stage 2) phase of sub-block j of the block now on cpr_x or cpr_y */
+int msl_cpr_sub_phase(const msl_cpr_model_t *model, int stage, int pol, int j);
+
+/* PCPE-stage symbols y0 of the block now on cpr_x (pol 0) or cpr_y (pol 1), 2P parts */
+const int *msl_cpr_pcpe_symbols(const msl_cpr_model_t *model, int pol);
+
 /* Frame sync and slip correction */
 typedef struct {
   int rst_n;

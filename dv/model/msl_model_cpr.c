@@ -37,6 +37,9 @@ typedef struct {
   int cpr_phase_x;
   int cpr_phase_y;
   int pcpe_phase[2];
+  int sub_phase[2][2][CPR_SUB_MAX];
+  int pcpe_x[2 * MSL_P_MAX];
+  int pcpe_y[2 * MSL_P_MAX];
 } cpr_sym_t;
 
 typedef struct {
@@ -117,6 +120,14 @@ void msl_cpr_peek(const msl_cpr_model_t *model, int rst_n, msl_cpr_out_t *out) {
 
 int msl_cpr_pcpe_phase(const msl_cpr_model_t *model, int pol) {
   return model->sym_out.pcpe_phase[pol & 1];
+}
+
+int msl_cpr_sub_phase(const msl_cpr_model_t *model, int stage, int pol, int j) {
+  return model->sym_out.sub_phase[stage == 0 ? 0 : 1][pol & 1][j];
+}
+
+const int *msl_cpr_pcpe_symbols(const msl_cpr_model_t *model, int pol) {
+  return pol ? model->sym_out.pcpe_y : model->sym_out.pcpe_x;
 }
 
 static int sat_bits(int64_t value, int bits) { return (int)msl_sat(value, bits); }
@@ -375,11 +386,18 @@ static void cpr_output(msl_cpr_model_t *model, long long index, cpr_sym_t *sym, 
     int *dst = pol ? sym->cpr_y : sym->cpr_x;
     uint32_t err_power = 0, ref_power = 0;
 
-    /* Derotate by the second pass phase */
-    for (j = 0; j < model->geom.sub_blocks; j++)
-      for (lane = MSL_SUB_LEN * j; lane < MSL_SUB_LEN * (j + 1); lane++)
+    /* Derotate by the second pass phase, and keep y0 for the testbench */
+    for (j = 0; j < model->geom.sub_blocks; j++) {
+      int *pcpe = pol ? sym->pcpe_y : sym->pcpe_x;
+      sym->sub_phase[0][pol][j] = blk->phase[0][pol][j];
+      sym->sub_phase[1][pol][j] = blk->phase[2][pol][j];
+      for (lane = MSL_SUB_LEN * j; lane < MSL_SUB_LEN * (j + 1); lane++) {
         derotate(bus[2 * lane], bus[2 * lane + 1], blk->phase[2][pol][j], &dst[2 * lane],
                  &dst[2 * lane + 1]);
+        derotate(bus[2 * lane], bus[2 * lane + 1], blk->phase[0][pol][j], &pcpe[2 * lane],
+                 &pcpe[2 * lane + 1]);
+      }
+    }
     sym->pcpe_phase[pol] = blk->phase[0][pol][0];
     if (pol == 0)
       sym->cpr_phase_x = blk->phase[2][0][0];
@@ -477,6 +495,17 @@ void *msl_cpr_model_new(int p) { return msl_cpr_create(p); }
 
 int msl_cpr_model_pcpe_phase(void *handle, int pol) {
   return msl_cpr_pcpe_phase((const msl_cpr_model_t *)handle, pol);
+}
+
+int msl_cpr_model_sub_phase(void *handle, int stage, int pol, int j) {
+  return msl_cpr_sub_phase((const msl_cpr_model_t *)handle, stage, pol, j);
+}
+
+void msl_cpr_model_pcpe_symbols(void *handle, const svOpenArrayHandle pcpe_x,
+                                const svOpenArrayHandle pcpe_y) {
+  const msl_cpr_model_t *model = (const msl_cpr_model_t *)handle;
+  msl_dpi_put_ints(pcpe_x, msl_cpr_pcpe_symbols(model, 0), 2 * model->geom.p);
+  msl_dpi_put_ints(pcpe_y, msl_cpr_pcpe_symbols(model, 1), 2 * model->geom.p);
 }
 
 void msl_cpr_model_step(void *handle, int rst_n, const svOpenArrayHandle frq_x,

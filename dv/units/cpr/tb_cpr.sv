@@ -30,6 +30,17 @@ module tb_cpr;
   );
 
   import "DPI-C" function int msl_cpr_model_pcpe_phase(input chandle h, input int pol);
+  import "DPI-C" function int msl_cpr_model_sub_phase(
+    input chandle h,
+    input int stage,
+    input int pol,
+    input int j
+  );
+  import "DPI-C" function void msl_cpr_model_pcpe_symbols(
+    input chandle h,
+    output int pcpe_x[],
+    output int pcpe_y[]
+  );
 
   import "DPI-C" function chandle tb_cpr_float_new(input int p);
   import "DPI-C" function int tb_cpr_float_step(
@@ -54,7 +65,9 @@ module tb_cpr;
   localparam integer RESETS = 40;
   localparam integer AHEAD = 12 / SUB_BLOCKS;
   localparam integer QAM32_L = CPR_W == 9 ? 56 : 28;
-  localparam integer EIGHTH_TURN = 8192;
+  localparam integer CORRECTION_LIMIT = 8127;
+  localparam integer TABLE_STEP_LIMIT = 127;
+  localparam integer HISTORY = 128;
   localparam real PH_DEGREES = 360.0 / 65536.0;
 
   // 32QAM at 20 dB without phase noise, where a square clamp of the lifted parts pulls the PCPE
@@ -74,6 +87,23 @@ module tb_cpr;
   localparam real BIAS_SIGMAS = 4.0;
   localparam real BIAS_PCPE_FIXED = 0.25;
   localparam real BIAS_OUT_FIXED = 0.112;
+
+  // Carrier steps of 50 degrees, each of which slips the PCPE unwrap by a quadrant
+  localparam real SLIP_DEGREES = 50.0;
+  localparam integer SLIP_STEPS = 8;
+  localparam integer SLIP_SPACING = 40;
+  localparam real SLIP_NOISE = 1.0;
+
+  // Rotation vector: sub-blocks cycle through three kinds. Kind 0 holds small points just past
+  // an axis, which add nothing to the fourth-power sums but decide 45 degrees off. Kind 1 holds
+  // diagonal points that set the PCPE phase of kind 0 through the A = 64 window, and kind 2
+  // holds stronger points turned back by 30 degrees, so kind 1 leaves the pass windows of
+  // kind 0 and its correction runs into the limit.
+  localparam integer ROTATION_TRIPLETS = 3000;
+  localparam real ROTATION_STEP = 0.173;
+  localparam real ROTATION_ANCHOR = 200.0;
+  localparam real ROTATION_FAR = 450.0;
+  localparam real ROTATION_TURN_BACK = 30.0;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -176,6 +206,27 @@ module tb_cpr;
   int phase_pairs = 0;
   int refined_moved = 0;
   int angle_of_cycle[WATCHDOG+1];
+  int tx_re[HISTORY][2][P];
+  int tx_im[HISTORY][2][P];
+  real carrier_of_block[HISTORY][2];
+  int slip_of_cycle[WATCHDOG+1];
+  int slip_measuring = 0;
+  int slip_count = 0;
+  int slip_format[8];
+  int slip_size[8];
+  int slip_errors[8][2];
+  int slip_slips[8][2];
+  int last_quadrant[2][2];
+  int slip_fail = 0;
+  int model_pcpe_x[2*P];
+  int model_pcpe_y[2*P];
+  int model_sub_phase[2][2][SUB_BLOCKS];
+  int rotation_vector = 0;
+  longint rotation_sub = 0;
+  real rotation_theta = 10.0;
+  int rotation_limit = 0;
+  int rotation_hits = 0;
+  int worst_step = 0;
   int bias_fail = 0;
   int bias_measuring = 0;
   real bias_sum[BIAS_ANGLES][2];
@@ -306,6 +357,69 @@ module tb_cpr;
     end
   endtask
 
+  function automatic int round_part(input real value);
+    return int'($floor(value + 0.5));
+  endfunction
+
+  function automatic real wrap_degrees(input real value);
+    return value - 360.0 * $floor((value + 180.0) / 360.0);
+  endfunction
+
+  // Small point just past the axis at 90 or 180 degrees of the theta frame, drawn until both the
+  // symbol and its estimator input lie past the axis and the symbol stays within a degree of it
+  task automatic axis_point(input real theta, output int re, output int im);
+    int  axis;
+    real angle;
+    real radius;
+    real input_angle;
+    real part_angle;
+    axis = 90 + 90 * int'($urandom_range(1, 0));
+    for (int attempt = 0; attempt < 50; attempt++) begin
+      radius = 12.0 + 3.0 * real'($urandom_range(1000, 0)) / 1000.0;
+      angle = (theta + axis + 1.5 * real'($urandom_range(1000, 0)) / 1000.0) * TWO_PI / 360.0;
+      re = round_part(radius * $cos(angle));
+      im = round_part(radius * $sin(angle));
+      input_angle = wrap_degrees($atan2(real'(im), real'(re)) * 360.0 / TWO_PI - theta - axis);
+      part_angle = wrap_degrees($atan2(real'(im >>> (W_SYM - CPR_W)), real'(re >>> (W_SYM - CPR_W)))
+                                * 360.0 / TWO_PI - theta - axis);
+      if (part_angle >= -0.2 && input_angle <= 1.0) break;
+    end
+  endtask
+
+  // Fill every sub-block with its kind of the rotation vector
+  task automatic rotation_block();
+    for (int j = 0; j < SUB_BLOCKS; j++) begin
+      int kind;
+      kind = int'(rotation_sub % 3);
+      if (kind == 0) rotation_theta += ROTATION_STEP;
+      for (int k = 32 * j; k < 32 * j + 32; k++) begin
+        for (int pol = 0; pol < 2; pol++) begin
+          int re;
+          int im;
+          if (kind == 0) begin
+            axis_point(rotation_theta, re, im);
+          end else begin
+            real angle;
+            real radius;
+            radius = (kind == 1) ? ROTATION_ANCHOR : ROTATION_FAR;
+            angle = rotation_theta + 45.0 + 90.0 * $urandom_range(3, 0);
+            if (kind == 2) angle -= ROTATION_TURN_BACK;
+            re = round_part(radius * $cos(angle * TWO_PI / 360.0));
+            im = round_part(radius * $sin(angle * TWO_PI / 360.0));
+          end
+          if (pol == 0) begin
+            in_x[2*k]   = re;
+            in_x[2*k+1] = im;
+          end else begin
+            in_y[2*k]   = re;
+            in_y[2*k+1] = im;
+          end
+        end
+      end
+      rotation_sub++;
+    end
+  endtask
+
   // Next block: grid points with Wiener phase noise and AWGN
   task automatic make_block(input bit random_data);
     for (int k = 0; k < P; k++) begin
@@ -316,6 +430,9 @@ module tb_cpr;
         real im;
         carrier[pol] = carrier[pol] + linewidth * gauss();
         grid_point(a, b);
+        tx_re[cycle%HISTORY][pol][k] = a;
+        tx_im[cycle%HISTORY][pol][k] = b;
+        carrier_of_block[cycle%HISTORY][pol] = carrier[pol];
         re = (a * $cos(TWO_PI * carrier[pol]) - b * $sin(TWO_PI * carrier[pol])) * grid_unit();
         im = (a * $sin(TWO_PI * carrier[pol]) + b * $cos(TWO_PI * carrier[pol])) * grid_unit();
         re = re + noise * gauss();
@@ -349,6 +466,7 @@ module tb_cpr;
     end
 
     if (on_limit == 2) limit_block();
+    if (rotation_vector != 0) rotation_block();
 
     for (int k = 0; k < 2 * P; k++) begin
       frq_x[k*W_SYM+:W_SYM] = in_x[k][W_SYM-1:0];
@@ -388,6 +506,7 @@ module tb_cpr;
       if (int'(cpr_phase_y) != (model_phase_y & 16'hffff))
         report("cpr_phase_y", cpr_phase_y, model_phase_y);
       phase_check();
+      sub_block_steps();
       for (int k = 0; k < 2 * P; k++) begin
         if (field(cpr_x, k) != model_x[k])
           report($sformatf("cpr_x[%0d]", k), field(cpr_x, k), model_x[k]);
@@ -437,17 +556,118 @@ module tb_cpr;
     block_format = format_of_cycle[cycle-SPEC_L_CPR];
     for (int pol = 0; pol < 2; pol++) begin
       int step;
+      int table_step;
       step = phase_diff(seen[pol], model_pcpe[pol]);
       phase_pairs++;
-      if (step >= EIGHTH_TURN || step <= -EIGHTH_TURN)
+      if (step > CORRECTION_LIMIT || step < -CORRECTION_LIMIT)
         report($sformatf("pol %0d output phase %0d off the PCPE phase", pol, seen[pol]), step,
                model_pcpe[pol]);
+
+      // Applied rotation in sine table steps, which must stay below an eighth of a turn
+      table_step = ((seen[pol] >> 6) - (model_pcpe[pol] >> 6)) & 1023;
+      if (table_step >= 512) table_step -= 1024;
+      if (table_step < 0) table_step = -table_step;
+      if (table_step > worst_step) worst_step = table_step;
+      if (table_step > TABLE_STEP_LIMIT)
+        report($sformatf("pol %0d rotation from the PCPE rotation in table steps", pol), table_step,
+               TABLE_STEP_LIMIT);
+      if (step == CORRECTION_LIMIT) rotation_limit++;
+      if (step == CORRECTION_LIMIT && (model_pcpe[pol] & 63) == 63) rotation_hits++;
       if (block_format < 2 && step != 0)
         report($sformatf("pol %0d refined phase in format %0d", pol, block_format), seen[pol],
                model_pcpe[pol]);
       if (block_format >= 2 && step != 0) refined_moved++;
     end
     if (angle_of_cycle[cycle-SPEC_L_CPR] > 0) bias_sample(angle_of_cycle[cycle-SPEC_L_CPR] - 1, seen);
+  endtask
+
+  // Model second pass phase of every sub-block against its PCPE phase, in sine table steps
+  task automatic sub_block_steps();
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int j = 0; j < SUB_BLOCKS; j++) begin
+        int table_step;
+        table_step = ((model_sub_phase[1][pol][j] >> 6) - (model_sub_phase[0][pol][j] >> 6)) & 1023;
+        if (table_step >= 512) table_step -= 1024;
+        if (table_step > TABLE_STEP_LIMIT || table_step < -TABLE_STEP_LIMIT)
+          report($sformatf("pol %0d sub-block %0d model rotation in table steps", pol, j),
+                 table_step, TABLE_STEP_LIMIT);
+      end
+    end
+  endtask
+
+  // Decision coordinate of one part, as the unit specifies it
+  function automatic int decide_part(input int value, input int grid, input int top);
+    int n;
+    n = 2 * int'($floor(real'(value) / real'(2 * grid))) + 1;
+    if (n > top) n = top;
+    if (n < -top) n = -top;
+    return n;
+  endfunction
+
+  // Decision errors of a derotated block against the sent points turned by its own quadrant
+  function automatic int block_errors(input int symbols[2*P], input int pol, input int j,
+                                      input int source, input int quadrant, input int block_format);
+    int grid;
+    int top;
+    int count;
+    grid = block_format == 2 ? GRID_QAM32 : GRID_QAM64;
+    top = block_format == 2 ? 5 : 7;
+    count = 0;
+    for (int k = 32 * j; k < 32 * j + 32; k++) begin
+      int want_re;
+      int want_im;
+      int n_re;
+      int n_im;
+      int hold;
+      want_re = tx_re[source%HISTORY][pol][k];
+      want_im = tx_im[source%HISTORY][pol][k];
+      for (int q = 0; q < quadrant; q++) begin
+        hold = want_re;
+        want_re = -want_im;
+        want_im = hold;
+      end
+      n_re = decide_part(symbols[2*k], grid, top);
+      n_im = decide_part(symbols[2*k+1], grid, top);
+      if (block_format == 2 && (n_re == 5 || n_re == -5) && (n_im == 5 || n_im == -5)) begin
+        if ((symbols[2*k] < 0 ? -symbols[2*k] : symbols[2*k])
+            >= (symbols[2*k+1] < 0 ? -symbols[2*k+1] : symbols[2*k+1]))
+          n_im = n_im > 0 ? 3 : -3;
+        else n_re = n_re > 0 ? 3 : -3;
+      end
+      if (n_re != want_re || n_im != want_im) count++;
+    end
+    return count;
+  endfunction
+
+  // Decision errors of y0 (stream 0) and the output (stream 1), each against the quadrant its
+  // own phase puts every sub-block in, so a slip adds one count and not a run of errors
+  task automatic slip_sample();
+    int id;
+    int source;
+    if (cycle < SPEC_L_CPR || slip_of_cycle[cycle-SPEC_L_CPR] == 0) return;
+    id = slip_of_cycle[cycle-SPEC_L_CPR] - 1;
+    source = int'(cycle) - SPEC_L_CPR;
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int j = 0; j < SUB_BLOCKS; j++) begin
+        for (int stream = 0; stream < 2; stream++) begin
+          int  quadrant;
+          real offset;
+          offset = carrier_of_block[source%HISTORY][pol] * 65536.0 - real'(model_sub_phase[stream][pol][j]);
+          quadrant = int'($floor(offset / 16384.0 + 0.5)) & 3;
+          if (last_quadrant[stream][pol] >= 0 && quadrant != last_quadrant[stream][pol])
+            slip_slips[id][stream]++;
+          last_quadrant[stream][pol] = quadrant;
+          if (stream == 0 && pol == 0)
+            slip_errors[id][0] += block_errors(model_pcpe_x, pol, j, source, quadrant, slip_format[id]);
+          else if (stream == 0)
+            slip_errors[id][0] += block_errors(model_pcpe_y, pol, j, source, quadrant, slip_format[id]);
+          else if (pol == 0)
+            slip_errors[id][1] += block_errors(model_x, pol, j, source, quadrant, slip_format[id]);
+          else
+            slip_errors[id][1] += block_errors(model_y, pol, j, source, quadrant, slip_format[id]);
+        end
+      end
+    end
   endtask
 
   // Phase error against the applied angle modulo a quarter turn, in degrees
@@ -552,11 +772,19 @@ module tb_cpr;
   task automatic tick(input bit random_data);
     segment_of_cycle[cycle] = measuring;
     angle_of_cycle[cycle] = bias_measuring;
+    slip_of_cycle[cycle] = slip_measuring;
     make_block(random_data);
 
     // Read the PCPE phases of the current output before the step moves the model on
     model_pcpe[0] = msl_cpr_model_pcpe_phase(model, 0);
     model_pcpe[1] = msl_cpr_model_pcpe_phase(model, 1);
+    msl_cpr_model_pcpe_symbols(model, model_pcpe_x, model_pcpe_y);
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int j = 0; j < SUB_BLOCKS; j++) begin
+        model_sub_phase[0][pol][j] = msl_cpr_model_sub_phase(model, 0, pol, j);
+        model_sub_phase[1][pol][j] = msl_cpr_model_sub_phase(model, 2, pol, j);
+      end
+    end
     msl_cpr_model_step(model, int'(rst_n), in_x, in_y, int'(frq_tag), in_ph, reg_stg_cfg, model_x,
                        model_y, model_tag, model_err_x, model_err_y, model_err_valid,
                        model_evm_err_x, model_evm_err_y, model_evm_ref_x, model_evm_ref_y,
@@ -566,6 +794,7 @@ module tb_cpr;
     // Let an asynchronous reset settle before sampling
     #1;
     compare();
+    slip_sample();
     @(posedge clk);
     #1;
     cycle++;
@@ -615,6 +844,28 @@ module tb_cpr;
         evm_fail++;
         $display("format %0d, A = %0d: phase not recovered", segment_format[id],
                  32 * (segment_size[id] + 1));
+      end
+    end
+  endtask
+
+  // Output against y0 per setting, each slip counted once
+  task automatic judge_slips();
+    for (int id = 0; id < slip_count; id++) begin
+      int total[2];
+      for (int stream = 0; stream < 2; stream++)
+        total[stream] = slip_errors[id][stream] + slip_slips[id][stream];
+      $display("format %0d, A = %0d: y0 %0d decision errors and %0d slips, output %0d and %0d",
+               slip_format[id], 32 * (slip_size[id] + 1), slip_errors[id][0], slip_slips[id][0],
+               slip_errors[id][1], slip_slips[id][1]);
+      if (slip_slips[id][0] == 0) begin
+        slip_fail++;
+        $display("format %0d, A = %0d: the carrier steps never slipped the PCPE unwrap",
+                 slip_format[id], 32 * (slip_size[id] + 1));
+      end
+      if (total[1] > total[0]) begin
+        slip_fail++;
+        $display("format %0d, A = %0d: more output errors than y0", slip_format[id],
+                 32 * (slip_size[id] + 1));
       end
     end
   endtask
@@ -722,6 +973,50 @@ module tb_cpr;
         end
         bias_measuring = 0;
         $display("angle %0.1f degrees done, %0d mismatches so far", BIAS_DEGREES[id], errors);
+      end
+    end else if (test_name == "slip") begin
+      // Rotation vector at the correction limit, then windows across PCPE unwrap slips
+      check_quality = 0;
+      rotation_vector = 1;
+      commit(2, 1);
+      for (int b = 0; b < 3 * ROTATION_TRIPLETS / SUB_BLOCKS; b++) begin
+        tick(0);
+        frq_tag[TAG_COMMIT] = 1'b0;
+        if (b % 1000 == 999) $display("rotation block %0d, %0d mismatches so far", b + 1, errors);
+      end
+      rotation_vector = 0;
+      repeat (SPEC_L_CPR) tick(0);
+      $display("rotation vector: %0d corrections at the limit, %0d with the PCPE phase at 63 mod 64",
+               rotation_limit, rotation_hits);
+      if (rotation_hits == 0) begin
+        errors++;
+        $display("rotation vector never reached the limit with the PCPE phase at 63 mod 64");
+      end
+
+      linewidth = 0.0;
+      noise = SLIP_NOISE;
+      for (int f = 2; f <= top_format; f++) begin
+        for (int a = 2; a < WINDOWS; a += 5) begin
+          commit(f, a);
+          slip_format[slip_count] = f;
+          slip_size[slip_count] = a;
+          slip_errors[slip_count] = '{0, 0};
+          slip_slips[slip_count] = '{0, 0};
+          last_quadrant = '{'{-1, -1}, '{-1, -1}};
+          slip_count++;
+          for (int b = 0; b < (SLIP_STEPS + 1) * SLIP_SPACING / SUB_BLOCKS; b++) begin
+            if (b % (SLIP_SPACING / SUB_BLOCKS) == 0 && b != 0) begin
+              carrier[0] += SLIP_DEGREES / 360.0;
+              carrier[1] += SLIP_DEGREES / 360.0;
+            end
+            slip_measuring = (b >= 16 / SUB_BLOCKS) ? slip_count : 0;
+            tick(0);
+            frq_tag[TAG_COMMIT] = 1'b0;
+          end
+          slip_measuring = 0;
+          repeat (SPEC_L_CPR) tick(0);
+          $display("format %0d, A = %0d done, %0d mismatches so far", f, 32 * (a + 1), errors);
+        end
       end
     end else if (test_name == "pairs") begin
       // Every ordered pair of old and new window, changed while the sums still hold old sub-blocks
@@ -833,6 +1128,8 @@ module tb_cpr;
     repeat (EVM_LATENCY + 1) tick(0);
     if (check_quality != 0 && segment_count != 0) judge_segments();
     if (test_name == "bias") judge_bias();
+    if (test_name == "slip") judge_slips();
+    $display("largest rotation from the PCPE rotation: %0d table steps", worst_step);
     $display("%0d output phases checked against the PCPE phase, %0d moved by the refinement",
              phase_pairs, refined_moved);
     if ((test_name == "refine" || test_name == "bias") && refined_moved == 0) begin
@@ -847,6 +1144,7 @@ module tb_cpr;
     else if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (evm_fail != 0) $display("TEST FAILED: phase not recovered in %0d segments", evm_fail);
     else if (bias_fail != 0) $display("TEST FAILED: mean phase error out of bound at %0d angles", bias_fail);
+    else if (slip_fail != 0) $display("TEST FAILED: %0d slip checks failed", slip_fail);
     else $display("TEST PASSED");
     $finish;
   end
