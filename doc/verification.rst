@@ -1705,12 +1705,14 @@ the spread of one run.
      - Value
      - Measured by
    * - ADC-to-LLR latency at the ports
-     - 134 cycles large, 129 small and 125 at P = 32, equal to the
+     - 188 cycles large, 185 small and 185 at P = 32, equal to the
        specification and the same for every block of the run. The count
        starts at the ADC block that holds the last symbol of the block after
-       the ingest, NCO and bank delays of ``doc/interface.rst``. At P = 32
-       the frame offsets 0, 1, 63, 1234, 3328, 3330 to 3335 and 7000 give
-       125 in every run. The limit is 600 cycles.
+       the ingest, NCO and bank delays of ``doc/interface.rst``. Before the
+       carrier-recovery refinement added 54 to 60 cycles, the frame offsets
+       0, 1, 63, 1234, 3328, 3330 to 3335 and 7000 gave the same count in
+       every run at P = 32, and that sweep was not repeated. The limit is
+       600 cycles.
      - ``top_e2e_large``, ``top_e2e_small``, ``top_e2e_p32``
    * - End-to-end QPSK on a clean channel, cold start through the sequencer
      - No bit error in 62,992 payload bits in the large build (frame at

@@ -337,8 +337,11 @@ pass 1 and φ1 for pass 2. Each term lies near the phase its sub-block was
 decided with, so across an unwrap slip the two sides of a window are a
 quadrant apart and would pull the correction of every sub-block near the slip
 half way between them, where the pilots cannot remove it. With the cut, a
-sub-block near a slip keeps the correction of its own side, and the slip stays
-a whole quadrant that the frame unit corrects.
+sub-block takes its correction only from sub-blocks within a quarter quadrant
+of its own phase, so the two sides of a slip no longer pull each other and the
+slip stays a whole quadrant that the frame unit corrects. A sub-block next to
+a sudden carrier step can still be pulled by a neighbour whose phase lies
+between the two sides, by up to about 13 degrees in the small build.
 
 The CORDIC with N_IT = 10 and 21-bit inputs gives the angle ψ_r of
 X_r + jY_r in units of 2^-18 turn. The correction of sub-block j is
