@@ -134,12 +134,12 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | RTL against the C model | bit-exact | every LLR and unit boundary equal in every test | `make test`, `make regress` | yes |
 | Model against its floating-point twin at BER 1e-2, equalizer to LLRs | 0.3 dB | 0.05 dB at most, every format of both builds, and 0.10 dB at most in `model_rx_accuracy` | `make accuracy`, `make regress` | yes |
 | Whole chain from the ADC against its twin at BER 1e-2 | 0.3 dB | every row within 0.10 dB, but large-build 32QAM locks in neither chain from the default start at 21 dB, and gives 0.26 dB when both acquire at 25 dB | `make accuracy` | yes, with large-build 32QAM acquired at 25 dB |
-| Reconfiguration, BER after the boundary over steady state | 1.5, lock kept | format 0.695 to 1.239, window 0.927 to 0.990, bank change of half a sample (the specification's limit) 0.979 to 1.262 at 0 and +/-2.5 GHz in the small and large builds, no loss of lock | `make regress` (`top_reconfig_*`, `top_reconfig_half_*`, `top_switch_*`) | yes |
-| Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small | `make acquisition` | QPSK yes, large-build 32QAM no |
+| Reconfiguration, BER after the boundary over steady state | 1.5, lock kept | format 0.695 to 1.239, and 0.676 to 1.233 for every switch to or from 32QAM and 64QAM after the refinement, window 0.927 to 0.990, and 0.904 to 1.081 in 32QAM and 64QAM after the refinement, bank change of half a sample (the specification's limit) 0.979 to 1.262 at 0 and +/-2.5 GHz in the small and large builds, no loss of lock | `make regress` (`top_reconfig_*`, `top_reconfig_half_*`, `top_switch_*`, `top_window_*`) | yes |
+| Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small | `make acquisition` | QPSK yes, large-build 32QAM no (2,357,888 symbols in the harness, 2,488,960 in `top_acquire_qam32_large`) |
 | Relock | 2,000,000 symbols | 929,664 large and 484,224 small at most | `make acquisition` | yes |
 | Penalty against theory at BER 1e-3 on AWGN and 200 kHz phase noise | 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM, no floor | QPSK 0.09 and 0.18 dB, 16QAM 0.27 and 0.74 dB, 32QAM 1.06 and 1.14 dB (large and small), 64QAM 0.50 dB; scored over 8 superframes per point, small-build 32QAM gives 1.69 and 1.24 dB on two channel draws; large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB | `make penalty` | no, 64QAM floor and small-build 32QAM on one draw |
 | Residual frequency after hand-over, and under a drift of 1e12 Hz/s | 256 units (wander: 256 large at 64QAM, 430 small at 32QAM) | steady lag under the drift -0.73 units at P = 32, 0.47 small, -3.03 large, with a transient peak of 243 units large and 494 small when the drift starts; -31.7, -63.5 and -14.4 units at the top level at P = 32, small and large; wander 58.2 units rms large (64QAM, 22.5 dB) and 262.7 small (32QAM, 19.4 dB) | `make regress` (`freq_drift_*`, `freq_wander_*`, `top_loops_converge_*`) | large yes, small no during the drift transient |
-| BER after lock | 1e-2 | QPSK 1.82e-3 large and 1.91e-3 small, 16QAM 5.93e-3, 64QAM 9.91e-3 large and 1.17e-2 at P = 32, 32QAM 3.2e-2 and above | `make acquisition`, `make regress` | no, 32QAM and P = 32 64QAM |
+| BER after lock | 1e-2 | QPSK 1.82e-3 large and 1.91e-3 small, 16QAM 5.93e-3, 32QAM 9.45e-3 at P = 32 and 7.62e-3 small, 64QAM 5.26e-3 large and 6.77e-3 at P = 32; large-build 32QAM has no lock in time | `make acquisition`, `make regress` (`top_acquire_*`) | no, large-build 32QAM |
 | Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
 | Coverage of the CI tier | 90% of lines and branches, every cover point | 99.5% of 2,523 lines, 98.9% of 1,093 branches, 124 of 124 cover points | `make test` | yes |
@@ -168,7 +168,8 @@ or `make regress` and fail neither. Each is measured in
 
 - Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB, so `make penalty` fails its floor check (BER below 1e-5 with 95% confidence), because the refined phase still follows the Wiener phase noise over a window of A = 96, which the floating-point carrier recovery shows alike and AWGN alone does not.
 - 32QAM and 64QAM at the top level are 2.03 dB (`top_fmt_qam32_p32`), 2.11 dB (`top_fmt_qam32_small`) and 2.19 dB (`top_fmt_qam64_p32`) from theory at their operating points against 1.5 dB, where `make penalty` gives 1.06 and 1.14 dB for 32QAM at 1e-3. These tests score 3 or 8 superframes at a BER near 1e-2, after a cold start at that Es/N0. Settling 16,384 and 32,768 blocks in place of 4,096 gives 1.83 and 1.76 dB for 32QAM at P = 32, and in the model a cold start at the operating point leaves 12% (small 32QAM) to 29% (large 64QAM) more errors than one at a higher Es/N0, so part of the loss is the equalizer's convergence at the operating point. The rest of the gap to the penalty harness is not isolated. `top_fmt_qam64_large` passes at 1.56 dB.
-- Large-build 32QAM finds its first valid LLR after 2,357,888 symbols at +/-2.5 GHz in the acquisition harness, against 2,000,000, because the coarse frequency word is far off and the frequency step needs a retry.
+- Large-build 32QAM finds its first valid LLR after 2,357,888 symbols at +/-2.5 GHz in the acquisition harness and after 2,488,960 in `top_acquire_qam32_large`, against 2,000,000, because the coarse frequency word is far off and the frequency step needs a retry.
+- `cpr_slip_large` finds 157 decision errors at the carrier recovery output against 143 in its PCPE stage's own symbols, in 32QAM at A = 96 with eight 50° carrier steps, because a sub-block next to a step is still pulled by a neighbour whose phase lies between the two sides of the step. 64QAM, and 32QAM at A = 256, give fewer errors than the PCPE stage in the same test.
 - `top_fmt_qam32_large` locks at 1,958,144 symbols with KC 10 and loses the frame about 230 cycles later, with the frequency word at 33,280 units when the LLRs start, in the large-build 32QAM cold start of the item above.
 - The monitor's EVM SNR for QPSK at 8 dB reads 0.47 to 0.56 dB high against 0.5 dB allowed, because decision errors at that Es/N0 take the error power to the nearest point and not to the sent one (`top_monitor_p32`, `top_monitor_large`).
 - A bank change that moves one, two or four samples of residual dispersion gives 1.505 (`top_reconfig_minus_small`, 1.489 on the tree before the equalizer rescale change), 2.410 and 10.773 (`top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`), because such a move is beyond the specification's half-sample limit, which the equalizer's update loop sets.
