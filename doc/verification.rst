@@ -297,98 +297,6 @@ the large build in 202 s.
 Regression
 ----------
 
-Carrier recovery refinement runs
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The carrier recovery with the unclamped lift, both refinement passes and the
-review fixes was run with ``make sim`` on the present tree (``JOBS=5``, with
-``.ci/run`` and two layouts beside it). The table gives every test that
-involves 32QAM, 64QAM, the monitor or the slips, and the control tests whose
-model of the commit travel takes the new pipeline length. The carrier
-recovery unit tests of P = 32 and the small build ran on the tree before the
-review fixes and again after them, apart from ``cpr_slip_p32`` and
-``cpr_slip_small``, whose builds were stopped by the out-of-memory killer.
-The figures marked "before" come from the single-stage carrier recovery.
-
-.. list-table:: Top-level and unit tests of the refined carrier recovery, ``make sim``
-   :header-rows: 1
-
-   * - Test
-     - Result
-     - Figure
-   * - ``top_fmt_qam32_p32``
-     - FAIL, listed
-     - 2.03 dB from theory at 20 dB (budget 1.5 dB), 4.33 dB before
-   * - ``top_fmt_qam64_p32``
-     - FAIL, listed
-     - 2.19 dB at 23 dB, 3.18 dB before
-   * - ``top_fmt_qam32_small``
-     - FAIL, listed
-     - 2.11 dB at 19 dB, 4.13 dB before
-   * - ``top_fmt_qam32_large``
-     - FAIL, listed
-     - locks at 1,958,144 symbols and loses the frame
-   * - ``top_fmt_qam64_large``
-     - PASS
-     - 1.56 dB at 22 dB, within the budget plus 3 sigma
-   * - ``top_acquire_qam32_p32``
-     - PASS
-     - BER 9.45e-3 after lock
-   * - ``top_acquire_qam32_small``
-     - PASS
-     - BER 7.62e-3 after lock
-   * - ``top_acquire_qam32_large``
-     - FAIL, listed
-     - cold start 2,488,960 symbols
-   * - ``top_acquire_qam64_p32``
-     - PASS
-     - BER 6.77e-3 after lock
-   * - ``top_acquire_qam64_large``
-     - PASS
-     - BER 5.26e-3 after lock
-   * - ``top_monitor_p32``
-     - FAIL, listed
-     - 32QAM and 64QAM within their limits, QPSK at 8 dB 0.47 to 0.55 dB high
-   * - ``top_monitor_small``
-     - PASS
-     - 
-   * - ``top_monitor_large``
-     - FAIL, listed
-     - QPSK at 8 dB 0.52 to 0.56 dB high, every other point within its limit
-   * - top_slip_switch_p32, _small, _large
-     - PASS
-     - 
-   * - top_switch_* to or from 32QAM or 64QAM, 10 at P = 32, 4 small, 10 large
-     - PASS
-     - BER ratio 0.676 to 1.233
-   * - top_window_qam32_p32, top_window_qam64_p32, top_window_qam32_small, top_window_qam64_large
-     - PASS
-     - BER ratio 0.904 to 1.081
-   * - cpr_random_large, cpr_refine_large
-     - PASS
-     - 
-   * - ``cpr_slip_large``
-     - FAIL, listed
-     - 32QAM at A = 96: 157 output decision errors against 143 in y0
-   * - ctrl_commit, ctrl_random
-     - PASS
-     - 
-   * - ``model_rx_accuracy``
-     - PASS
-     - within 0.10 dB
-
-With settling of 16,384 and 32,768 blocks in place of 4,096 (``+settle_blocks``
-on the ``top_fmt_qam32_p32`` arguments), 32QAM at P = 32 gives 1.83 and
-1.76 dB, and 64QAM at 32,768 blocks 2.17 dB. In the penalty harness a cold
-start at the operating Es/N0 instead of a higher one gives 1.52e-2 against
-1.36e-2 for small-build 32QAM at 19 dB (``acquire=19`` and ``acquire=25``,
-8 superframes, seed 1000) and 3.55e-3 against 2.76e-3 for large-build 64QAM
-at 22 dB (``acquire=22`` and ``acquire=28``).
-
-A ``make regress`` of the tree before the refinement was stopped after 56
-tests, 48 passed and 8 listed tests failed, to free the machine for these
-runs.
-
 ``make regress`` ran to the end on the tree whose last commit is "Record the
 cordic_freq layout", with ``JOBS=5`` on an 8-core machine that other work
 loaded to 7 to 25. It took 2 h 55 min of wall time and 18,319 processor
@@ -1775,6 +1683,99 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
      - PASS
      - 136
      - 136
+
+
+Carrier recovery refinement runs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The carrier recovery with the unclamped lift, both refinement passes and the
+review fixes was run with ``make sim`` on the present tree (``JOBS=5``, with
+``.ci/run`` and two layouts beside it). The table gives every test that
+involves 32QAM, 64QAM, the monitor or the slips, and the control tests whose
+model of the commit travel takes the new pipeline length. The carrier
+recovery unit tests of P = 32 and the small build ran on the tree before the
+review fixes and again after them, apart from ``cpr_slip_p32`` and
+``cpr_slip_small``, whose builds were stopped by the out-of-memory killer.
+The figures marked "before" come from the single-stage carrier recovery.
+
+.. list-table:: Top-level and unit tests of the refined carrier recovery, ``make sim``
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figure
+   * - ``top_fmt_qam32_p32``
+     - FAIL, listed
+     - 2.03 dB from theory at 20 dB (budget 1.5 dB), 4.33 dB before
+   * - ``top_fmt_qam64_p32``
+     - FAIL, listed
+     - 2.19 dB at 23 dB, 3.18 dB before
+   * - ``top_fmt_qam32_small``
+     - FAIL, listed
+     - 2.11 dB at 19 dB, 4.13 dB before
+   * - ``top_fmt_qam32_large``
+     - FAIL, listed
+     - locks at 1,958,144 symbols and loses the frame
+   * - ``top_fmt_qam64_large``
+     - PASS
+     - 1.56 dB at 22 dB, within the budget plus 3 sigma
+   * - ``top_acquire_qam32_p32``
+     - PASS
+     - BER 9.45e-3 after lock
+   * - ``top_acquire_qam32_small``
+     - PASS
+     - BER 7.62e-3 after lock
+   * - ``top_acquire_qam32_large``
+     - FAIL, listed
+     - cold start 2,488,960 symbols
+   * - ``top_acquire_qam64_p32``
+     - PASS
+     - BER 6.77e-3 after lock
+   * - ``top_acquire_qam64_large``
+     - PASS
+     - BER 5.26e-3 after lock
+   * - ``top_monitor_p32``
+     - FAIL, listed
+     - 32QAM and 64QAM within their limits, QPSK at 8 dB 0.47 to 0.55 dB high
+   * - ``top_monitor_small``
+     - PASS
+     - 
+   * - ``top_monitor_large``
+     - FAIL, listed
+     - QPSK at 8 dB 0.52 to 0.56 dB high, every other point within its limit
+   * - top_slip_switch_p32, _small, _large
+     - PASS
+     - 
+   * - top_switch_* to or from 32QAM or 64QAM, 10 at P = 32, 4 small, 10 large
+     - PASS
+     - BER ratio 0.676 to 1.233
+   * - top_window_qam32_p32, top_window_qam64_p32, top_window_qam32_small, top_window_qam64_large
+     - PASS
+     - BER ratio 0.904 to 1.081
+   * - cpr_random_large, cpr_refine_large
+     - PASS
+     - 
+   * - ``cpr_slip_large``
+     - FAIL, listed
+     - 32QAM at A = 96: 157 output decision errors against 143 in y0
+   * - ctrl_commit, ctrl_random
+     - PASS
+     - 
+   * - ``model_rx_accuracy``
+     - PASS
+     - within 0.10 dB
+
+With settling of 16,384 and 32,768 blocks in place of 4,096 (``+settle_blocks``
+on the ``top_fmt_qam32_p32`` arguments), 32QAM at P = 32 gives 1.83 and
+1.76 dB, and 64QAM at 32,768 blocks 2.17 dB. In the penalty harness a cold
+start at the operating Es/N0 instead of a higher one gives 1.52e-2 against
+1.36e-2 for small-build 32QAM at 19 dB (``acquire=19`` and ``acquire=25``,
+8 superframes, seed 1000) and 3.55e-3 against 2.76e-3 for large-build 64QAM
+at 22 dB (``acquire=22`` and ``acquire=28``).
+
+A ``make regress`` of the tree before the refinement was stopped after 56
+tests, 48 passed and 8 listed tests failed, to free the machine for these
+runs.
 
 
 Top-level and model results
