@@ -309,15 +309,21 @@ through it, and the plan's own review had raised the first row.
        with the PCPE stage alone.
      - high
      - Each pass leaves out of its window every sub-block whose phase before
-       the pass is a quarter quadrant (4096) or more from the centre's.
-     - ``cpr_slip_p32``
+       the pass is a quarter quadrant (4096) or more from the centre's. A
+       sub-block next to a sudden step can still be pulled by a neighbour
+       whose phase lies between the two sides, which is listed.
+     - ``cpr_slip_large`` (eight 50° steps in 32QAM and 64QAM at A = 96 and
+       256, output errors against those of the PCPE stage; it fails for
+       32QAM at A = 96 with 157 against 143, and is listed), ``cpr_slip_p32``
+       and ``cpr_slip_small`` (not yet run)
    * - The correction limit of 8191 with the sine table read at φ >> 6. A PCPE
        phase of 63 modulo 64 and c = 8191 rotate exactly 128 table steps, an
        eighth of a turn, from the PCPE rotation, so a pilot lands on an axis.
      - low
      - The limit is 8127, so the applied rotation stays within 127 table
        steps of the PCPE rotation.
-     - ``cpr_slip_p32`` (directed vector at the limit), ``msl_cpr_refine_sva``
+     - ``cpr_slip_large`` (directed vector at the limit, largest rotation 127
+       table steps), ``msl_cpr_refine_sva``
    * - The interface document kept the old latency (L_CPR 28 and 29, L 134
        and 129, 125 at P = 32) after the passes added 54 to 60 cycles.
      - medium
