@@ -2,6 +2,9 @@
 
 module tb_cpr;
 
+  // Every loop carries unroll_disable, because Verilator inlines tick() and the segment tasks at
+  // each call site and unrolled loops there made a 600 MB C++ file that took over 9 GB to compile
+
   `include "msl_cfg.vh"
   `include "msl_defs.vh"
 
@@ -285,6 +288,7 @@ module tb_cpr;
     lsb = 1 << (CPR_W - 8);
     t[0] = re >>> (W_SYM - CPR_W);
     t[1] = im >>> (W_SYM - CPR_W);
+    /*verilator unroll_disable*/
     for (int k = 0; k < 2; k++) begin
       t[k] = t[k] & ~(lsb - 1);
       if (t[k] == -(1 << (CPR_W - 1))) t[k] = t[k] + lsb;
@@ -328,7 +332,9 @@ module tb_cpr;
       below_l = '{'{27, 0}, '{20, 15}, '{22, 11}};
       above_l = '{'{29, 0}, '{28, 2}, '{21, 16}};
     end
+    /*verilator unroll_disable*/
     for (int k = 0; k < P; k++) begin
+      /*verilator unroll_disable*/
       for (int pol = 0; pol < 2; pol++) begin
         int pick;
         int re;
@@ -374,6 +380,7 @@ module tb_cpr;
     real input_angle;
     real part_angle;
     axis = 90 + 90 * int'($urandom_range(1, 0));
+    /*verilator unroll_disable*/
     for (int attempt = 0; attempt < 50; attempt++) begin
       radius = 12.0 + 3.0 * real'($urandom_range(1000, 0)) / 1000.0;
       angle = (theta + axis + 1.5 * real'($urandom_range(1000, 0)) / 1000.0) * TWO_PI / 360.0;
@@ -388,11 +395,14 @@ module tb_cpr;
 
   // Fill every sub-block with its kind of the rotation vector
   task automatic rotation_block();
+    /*verilator unroll_disable*/
     for (int j = 0; j < SUB_BLOCKS; j++) begin
       int kind;
       kind = int'(rotation_sub % 3);
       if (kind == 0) rotation_theta += ROTATION_STEP;
+      /*verilator unroll_disable*/
       for (int k = 32 * j; k < 32 * j + 32; k++) begin
+        /*verilator unroll_disable*/
         for (int pol = 0; pol < 2; pol++) begin
           int re;
           int im;
@@ -422,7 +432,9 @@ module tb_cpr;
 
   // Next block: grid points with Wiener phase noise and AWGN
   task automatic make_block(input bit random_data);
+    /*verilator unroll_disable*/
     for (int k = 0; k < P; k++) begin
+      /*verilator unroll_disable*/
       for (int pol = 0; pol < 2; pol++) begin
         int  a;
         int  b;
@@ -468,10 +480,12 @@ module tb_cpr;
     if (on_limit == 2) limit_block();
     if (rotation_vector != 0) rotation_block();
 
+    /*verilator unroll_disable*/
     for (int k = 0; k < 2 * P; k++) begin
       frq_x[k*W_SYM+:W_SYM] = in_x[k][W_SYM-1:0];
       frq_y[k*W_SYM+:W_SYM] = in_y[k][W_SYM-1:0];
     end
+    /*verilator unroll_disable*/
     for (int k = 0; k < G; k++) begin
       in_ph[k] = int'($urandom_range(65535, 0));
       frq_ph[k*W_PH+:W_PH] = in_ph[k][W_PH-1:0];
@@ -507,6 +521,7 @@ module tb_cpr;
         report("cpr_phase_y", cpr_phase_y, model_phase_y);
       phase_check();
       sub_block_steps();
+      /*verilator unroll_disable*/
       for (int k = 0; k < 2 * P; k++) begin
         if (field(cpr_x, k) != model_x[k])
           report($sformatf("cpr_x[%0d]", k), field(cpr_x, k), model_x[k]);
@@ -516,6 +531,7 @@ module tb_cpr;
     end
     if (cpr_err_valid) begin
       checked_errors++;
+      /*verilator unroll_disable*/
       for (int k = 0; k < 2 * G; k++) begin
         if (err_field(cpr_err_x, k) != model_err_x[k])
           report($sformatf("cpr_err_x[%0d]", k), err_field(cpr_err_x, k), model_err_x[k]);
@@ -554,6 +570,7 @@ module tb_cpr;
     seen[1] = int'(cpr_phase_y);
     if (cycle < SPEC_L_CPR) return;
     block_format = format_of_cycle[cycle-SPEC_L_CPR];
+    /*verilator unroll_disable*/
     for (int pol = 0; pol < 2; pol++) begin
       int step;
       int table_step;
@@ -583,7 +600,9 @@ module tb_cpr;
 
   // Model second pass phase of every sub-block against its PCPE phase, in sine table steps
   task automatic sub_block_steps();
+    /*verilator unroll_disable*/
     for (int pol = 0; pol < 2; pol++) begin
+      /*verilator unroll_disable*/
       for (int j = 0; j < SUB_BLOCKS; j++) begin
         int table_step;
         table_step = ((model_sub_phase[1][pol][j] >> 6) - (model_sub_phase[0][pol][j] >> 6)) & 1023;
@@ -613,6 +632,7 @@ module tb_cpr;
     grid = block_format == 2 ? GRID_QAM32 : GRID_QAM64;
     top = block_format == 2 ? 5 : 7;
     count = 0;
+    /*verilator unroll_disable*/
     for (int k = 32 * j; k < 32 * j + 32; k++) begin
       int want_re;
       int want_im;
@@ -621,6 +641,7 @@ module tb_cpr;
       int hold;
       want_re = tx_re[source%HISTORY][pol][k];
       want_im = tx_im[source%HISTORY][pol][k];
+      /*verilator unroll_disable*/
       for (int q = 0; q < quadrant; q++) begin
         hold = want_re;
         want_re = -want_im;
@@ -647,8 +668,11 @@ module tb_cpr;
     if (cycle < SPEC_L_CPR || slip_of_cycle[cycle-SPEC_L_CPR] == 0) return;
     id = slip_of_cycle[cycle-SPEC_L_CPR] - 1;
     source = int'(cycle) - SPEC_L_CPR;
+    /*verilator unroll_disable*/
     for (int pol = 0; pol < 2; pol++) begin
+      /*verilator unroll_disable*/
       for (int j = 0; j < SUB_BLOCKS; j++) begin
+        /*verilator unroll_disable*/
         for (int stream = 0; stream < 2; stream++) begin
           int  quadrant;
           real offset;
@@ -680,10 +704,12 @@ module tb_cpr;
 
   // Collect the PCPE (0) and output (1) errors of sub-block 0 with their batch means
   task automatic bias_sample(input int id, input int seen[2]);
+    /*verilator unroll_disable*/
     for (int pol = 0; pol < 2; pol++) begin
       real error[2];
       error[0] = quarter_error(model_pcpe[pol], BIAS_DEGREES[id]);
       error[1] = quarter_error(seen[pol], BIAS_DEGREES[id]);
+      /*verilator unroll_disable*/
       for (int kind = 0; kind < 2; kind++) begin
         bias_sum[id][kind] += error[kind];
         batch_sum[id][pol][kind] += error[kind];
@@ -692,7 +718,9 @@ module tb_cpr;
     bias_count[id]++;
     batch_fill[id]++;
     if (batch_fill[id] == BIAS_BATCH) begin
+      /*verilator unroll_disable*/
       for (int pol = 0; pol < 2; pol++) begin
+        /*verilator unroll_disable*/
         for (int kind = 0; kind < 2; kind++) begin
           real mean;
           mean = batch_sum[id][pol][kind] / BIAS_BATCH;
@@ -712,7 +740,9 @@ module tb_cpr;
     real fixed[2];
     fixed[0] = BIAS_PCPE_FIXED;
     fixed[1] = BIAS_OUT_FIXED;
+    /*verilator unroll_disable*/
     for (int id = 0; id < BIAS_ANGLES; id++) begin
+      /*verilator unroll_disable*/
       for (int kind = 0; kind < 2; kind++) begin
         real mean;
         real batch_mean;
@@ -779,7 +809,9 @@ module tb_cpr;
     model_pcpe[0] = msl_cpr_model_pcpe_phase(model, 0);
     model_pcpe[1] = msl_cpr_model_pcpe_phase(model, 1);
     msl_cpr_model_pcpe_symbols(model, model_pcpe_x, model_pcpe_y);
+    /*verilator unroll_disable*/
     for (int pol = 0; pol < 2; pol++) begin
+      /*verilator unroll_disable*/
       for (int j = 0; j < SUB_BLOCKS; j++) begin
         model_sub_phase[0][pol][j] = msl_cpr_model_sub_phase(model, 0, pol, j);
         model_sub_phase[1][pol][j] = msl_cpr_model_sub_phase(model, 2, pol, j);
@@ -824,6 +856,7 @@ module tb_cpr;
     segment_float_err[segment_count] = 0.0;
     segment_float_ref[segment_count] = 0.0;
     segment_count++;
+    /*verilator unroll_disable*/
     for (int b = 0; b < blocks; b++) begin
       measuring = (b >= blocks / 2) ? segment_count : 0;
       tick(0);
@@ -834,6 +867,7 @@ module tb_cpr;
 
   // Error to reference power per segment, from the unit's own EVM outputs
   task automatic judge_segments();
+    /*verilator unroll_disable*/
     for (int id = 0; id < segment_count; id++) begin
       real ratio;
       ratio = segment_err[id] / (segment_ref[id] + 1.0);
@@ -850,8 +884,10 @@ module tb_cpr;
 
   // Output against y0 per setting, each slip counted once
   task automatic judge_slips();
+    /*verilator unroll_disable*/
     for (int id = 0; id < slip_count; id++) begin
       int total[2];
+      /*verilator unroll_disable*/
       for (int stream = 0; stream < 2; stream++)
         total[stream] = slip_errors[id][stream] + slip_slips[id][stream];
       $display("format %0d, A = %0d: y0 %0d decision errors and %0d slips, output %0d and %0d",
@@ -884,8 +920,10 @@ module tb_cpr;
     taken = '{default: 1'b0};
     window_order = '{0};
     last = 0;
+    /*verilator unroll_disable*/
     for (int step = 0; step < WINDOWS * WINDOWS; step++) begin
       next = -1;
+      /*verilator unroll_disable*/
       for (int code = WINDOWS - 1; code >= 0 && next < 0; code--) begin
         if (!taken[last][code]) next = code;
       end
@@ -919,19 +957,23 @@ module tb_cpr;
 
     if (test_name == "sweep") begin
       // Every format with every window
+      /*verilator unroll_disable*/
       for (int f = 0; f <= top_format; f++) begin
+        /*verilator unroll_disable*/
         for (int a = 0; a < 8; a++) segment(f, a, 3 * MIN_GAP + 40 / SUB_BLOCKS);
         $display("format %0d done, %0d mismatches so far", f, errors);
       end
     end else if (test_name == "limit") begin
       // 32QAM symbols exactly on L and next to it
       on_limit = 1;
+      /*verilator unroll_disable*/
       for (int a = 0; a < 8; a += 3) segment(2, a, 2 * MIN_GAP + 8);
       on_limit = 0;
       check_quality = 0;
     end else if (test_name == "limit_exact") begin
       // Whole blocks of 32QAM symbols on L and one step to either side of it, in three windows
       on_limit = 2;
+      /*verilator unroll_disable*/
       for (int a = 0; a < 8; a += 3) segment(2, a, 2 * MIN_GAP + 8);
       on_limit = 0;
       check_quality = 0;
@@ -945,7 +987,9 @@ module tb_cpr;
       // Every window of the refined formats, entered from an unrefined format at the commit,
       // changed again while the pass windows hold sub-blocks of the old window, and switched to
       // the other refined format
+      /*verilator unroll_disable*/
       for (int a = 0; a < WINDOWS; a++) begin
+        /*verilator unroll_disable*/
         for (int f = 2; f <= top_format; f++) begin
           segment(a % 2, (a + 3) % WINDOWS, MIN_GAP);
           segment(f, a, 2 * MIN_GAP + int'($urandom_range(MIN_GAP, 0)));
@@ -962,10 +1006,12 @@ module tb_cpr;
       linewidth = 0.0;
       noise = $sqrt(20.0 * GRID_QAM32 * GRID_QAM32 / (2.0 * (10.0 ** (BIAS_ESN0_DB / 10.0))));
       $display("32QAM at Es/N0 %0.1f dB, noise %0.2f LSB per part", BIAS_ESN0_DB, noise);
+      /*verilator unroll_disable*/
       for (int id = 0; id < BIAS_ANGLES; id++) begin
         carrier[0] = BIAS_DEGREES[id] / 360.0;
         carrier[1] = BIAS_DEGREES[id] / 360.0;
         commit(2, 2);
+        /*verilator unroll_disable*/
         for (int b = 0; b < BIAS_BLOCKS; b++) begin
           bias_measuring = (b >= BIAS_SETTLE) ? id + 1 : 0;
           tick(0);
@@ -979,6 +1025,7 @@ module tb_cpr;
       check_quality = 0;
       rotation_vector = 1;
       commit(2, 1);
+      /*verilator unroll_disable*/
       for (int b = 0; b < 3 * ROTATION_TRIPLETS / SUB_BLOCKS; b++) begin
         tick(0);
         frq_tag[TAG_COMMIT] = 1'b0;
@@ -995,7 +1042,9 @@ module tb_cpr;
 
       linewidth = 0.0;
       noise = SLIP_NOISE;
+      /*verilator unroll_disable*/
       for (int f = 2; f <= top_format; f++) begin
+        /*verilator unroll_disable*/
         for (int a = 2; a < WINDOWS; a += 5) begin
           commit(f, a);
           slip_format[slip_count] = f;
@@ -1004,6 +1053,7 @@ module tb_cpr;
           slip_slips[slip_count] = '{0, 0};
           last_quadrant = '{'{-1, -1}, '{-1, -1}};
           slip_count++;
+          /*verilator unroll_disable*/
           for (int b = 0; b < (SLIP_STEPS + 1) * SLIP_SPACING / SUB_BLOCKS; b++) begin
             if (b % (SLIP_SPACING / SUB_BLOCKS) == 0 && b != 0) begin
               carrier[0] += SLIP_DEGREES / 360.0;
@@ -1022,9 +1072,11 @@ module tb_cpr;
       // Every ordered pair of old and new window, changed while the sums still hold old sub-blocks
       window_walk();
       pair_done = '{default: 1'b0};
+      /*verilator unroll_disable*/
       for (int f = 0; f <= top_format; f++) begin
         segment(f, window_order[0], 4 * MIN_GAP);
         old_window = window_order[0];
+        /*verilator unroll_disable*/
         for (int k = 1; k < window_order.size(); k++) begin
           segment(f, window_order[k], MIN_GAP + int'($urandom_range(MIN_GAP, 0)));
           pair_done[old_window][window_order[k]] = 1'b1;
@@ -1043,8 +1095,10 @@ module tb_cpr;
     end else if (test_name == "window") begin
       // Window changes at the minimum spacing while sums are mid-window
       segment(1, 7, 4 * MIN_GAP);
+      /*verilator unroll_disable*/
       for (int r = 0; r < 6; r++) begin
         commit(1, (r % 2 == 0) ? 0 : 7);
+        /*verilator unroll_disable*/
         for (int b = 0; b < MIN_GAP; b++) begin
           tick(0);
           frq_tag[TAG_COMMIT] = 1'b0;
@@ -1055,12 +1109,14 @@ module tb_cpr;
     end else if (test_name == "reset") begin
       // Core resets of random length in mid-traffic, each released into a different first cycle
       check_quality = 0;
+      /*verilator unroll_disable*/
       for (int r = 0; r < RESETS; r++) begin
         int run_blocks;
         int hold;
         int lead;
         run_blocks = MIN_GAP + int'($urandom_range(4 * MIN_GAP, 0));
         commit($urandom_range(top_format, 0), $urandom_range(7, 0));
+        /*verilator unroll_disable*/
         for (int b = 0; b < run_blocks; b++) begin
           frq_tag[TAG_VALID] = ($urandom_range(7, 0) != 0);
           frq_tag[TAG_BIDX_LSB+:W_BIDX] = b[W_BIDX-1:0];
@@ -1072,6 +1128,7 @@ module tb_cpr;
         hold = $urandom_range(6, 1);
         $display("reset %0d in mid-traffic for %0d cycles, %0d mismatches so far", r, hold, errors);
         rst_n = 1'b0;
+        /*verilator unroll_disable*/
         for (int b = 0; b < hold; b++) begin
           frq_tag[TAG_VALID]  = $urandom_range(1, 0);
           frq_tag[TAG_COMMIT] = $urandom_range(1, 0);
@@ -1096,6 +1153,7 @@ module tb_cpr;
         endcase
         lead = (r % 4 == 3) ? int'($urandom_range(4 * MIN_GAP, 1)) : 0;
         valid_after_reset = checked_blocks;
+        /*verilator unroll_disable*/
         for (int b = 0; b < lead + EVM_LATENCY + MIN_GAP; b++) begin
           tick(b < lead && $urandom_range(1, 0) == 0);
           frq_tag[TAG_COMMIT] = 1'b0;
@@ -1109,6 +1167,7 @@ module tb_cpr;
       $display("%0d resets done", resets_done);
     end else begin
       // Random data, validity and commits
+      /*verilator unroll_disable*/
       for (int b = 0; b < 3000; b++) begin
         frq_tag[TAG_COMMIT] = 1'b0;
         frq_tag[TAG_VALID] = ($urandom_range(15, 0) != 0);
