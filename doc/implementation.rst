@@ -1758,6 +1758,30 @@ load of about 20 on 8 cores.
      - 3,751
      - 0
      - 5
+   * - monitor
+     - ``msl_monitor``
+     - large
+     - 7,559
+     - 1102.0
+     - 902.7
+     - 31.7
+     - 1495.3
+     - 13.2
+     - 9,164
+     - 0
+     - 51
+   * - regs_large
+     - ``msl_regs``
+     - large
+     - 14,885
+     - 1969.9
+     - 657.0
+     - 57.6
+     - 1318.9
+     - 13.7
+     - 17,612
+     - 0
+     - 71
 
 The rows from ``regs_apb`` to ``cordic_freq`` were laid out on the tree whose
 RTL is that of the last complete ``make regress``, ``regs_apb`` with the hold
@@ -1771,9 +1795,11 @@ The rows ``cdc_cmul``, ``freq_pair`` and ``eq_tree_grad`` were laid out on the
 tree of the last ``.ci/run``, whose RTL adds the equalizer rescale at
 ``TAG_PRE``, which none of the three holds. ``eq_tree_grad`` stopped at the
 default hold buffer count in clock tree repair on its first attempt and
-passes with ``MSL_HOLD_BUFFERS=100``, with two threads. ``monitor`` was
-stopped unfinished in detailed routing at the end of the session. Every
-routed net of these 27 layouts has its wire and none misses at either corner.
+passes with ``MSL_HOLD_BUFFERS=100``, with two threads. ``monitor`` and
+``regs_large`` were laid out with two threads on the tree before the
+carrier-recovery refinement, whose RTL of these modules is that of the present
+tree. Every routed net of these 29 layouts has its wire and none misses at
+either corner.
 The hold margins are small, 2.8 to 54.0 ps. The pins of each module are placed
 by the flow, not by its parent, so the wires between modules are not covered.
 
@@ -1782,13 +1808,16 @@ net with no DRC violation but ended with -3.9 ps of hold slack at the slow
 corner, on the reset removal check of a counter flop. It passes with the hold
 margin given above.
 
-These are 27 of the 50 lines of ``syn/pnr/blocks.list``. The other 23 lines
-were not run for lack of machine time, so they have no passing layout yet:
+These are 29 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
+was stopped by the out-of-memory killer in detailed routing at 7.6 GB, and
+``ctrl_large`` and ``fft_bfly_shift0`` were still running at the end of the
+session. The other lines were not run for lack of machine time, so these 21
+have no passing layout yet:
 
-``monitor``, ``cpr_slicer``, ``fft_bfly_shift0``, ``fft_bfly_shift1``,
+``cpr_slicer``, ``fft_bfly_shift0``, ``fft_bfly_shift1``,
 ``eq_tree_lane_large``, ``eq_tree_lane_small``, ``cpr_cov_small``,
 ``cpr_cov_large``, ``cpr_unwrap_small``, ``cpr_unwrap_large``,
-``cpr_window_small``, ``cpr_window_large``, ``regs_large``, ``regs_small``,
+``cpr_window_small``, ``cpr_window_large``, ``regs_small``,
 ``ctrl_large``, ``ctrl_small``, ``demap_llr_small``, ``cordic_cpr_refine``,
 ``cpr_decide``, ``refine_window_small``, ``refine_window_large``,
 ``cpr_product_small`` and ``cpr_product_large``.
