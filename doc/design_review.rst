@@ -315,7 +315,7 @@ through it, and the plan's own review had raised the first row.
      - ``cpr_slip_large`` (eight 50° steps in 32QAM and 64QAM at A = 96 and
        256, output errors against those of the PCPE stage; it fails for
        32QAM at A = 96 with 157 against 143, and is listed), ``cpr_slip_p32``
-       (passes), ``cpr_slip_small``
+       and ``cpr_slip_small`` (both pass)
    * - The correction limit of 8191 with the sine table read at φ >> 6. A PCPE
        phase of 63 modulo 64 and c = 8191 rotate exactly 128 table steps, an
        eighth of a turn, from the PCPE rotation, so a pilot lands on an axis.

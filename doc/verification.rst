@@ -1695,7 +1695,9 @@ involves 32QAM, 64QAM, the monitor or the slips, and the control tests whose
 model of the commit travel takes the new pipeline length. The carrier
 recovery unit tests of P = 32 and the small build ran on the tree before the
 review fixes and again after them. The slip test ran after the testbench
-loops were kept rolled (see Testbench builds below): ``cpr_slip_p32`` passes.
+loops were kept rolled (see Testbench builds below): ``cpr_slip_p32`` and
+``cpr_slip_small`` pass, with ``cpr_refine_small`` and ``cpr_random_small``
+run again beside them.
 The figures marked "before" come from the single-stage carrier recovery.
 
 .. list-table:: Top-level and unit tests of the refined carrier recovery, ``make sim``
