@@ -1782,6 +1782,18 @@ load of about 20 on 8 cores.
      - 17,612
      - 0
      - 71
+   * - fft_bfly_shift0
+     - ``msl_fft_bfly`` (SHIFT 0, twiddle on ports)
+     - large
+     - 8,672
+     - 1075.6
+     - 745.7
+     - 39.2
+     - 1437.2
+     - 21.9
+     - 8,545
+     - 0
+     - 47
 
 The rows from ``regs_apb`` to ``cordic_freq`` were laid out on the tree whose
 RTL is that of the last complete ``make regress``, ``regs_apb`` with the hold
@@ -1795,10 +1807,10 @@ The rows ``cdc_cmul``, ``freq_pair`` and ``eq_tree_grad`` were laid out on the
 tree of the last ``.ci/run``, whose RTL adds the equalizer rescale at
 ``TAG_PRE``, which none of the three holds. ``eq_tree_grad`` stopped at the
 default hold buffer count in clock tree repair on its first attempt and
-passes with ``MSL_HOLD_BUFFERS=100``, with two threads. ``monitor`` and
-``regs_large`` were laid out with two threads on the tree before the
-carrier-recovery refinement, whose RTL of these modules is that of the present
-tree. Every routed net of these 29 layouts has its wire and none misses at
+passes with ``MSL_HOLD_BUFFERS=100``, with two threads. ``monitor``,
+``regs_large`` and ``fft_bfly_shift0`` were laid out with two threads on the
+tree before the carrier-recovery refinement, whose RTL of these modules is
+that of the present tree. Every routed net of these 30 layouts has its wire and none misses at
 either corner.
 The hold margins are small, 2.8 to 54.0 ps. The pins of each module are placed
 by the flow, not by its parent, so the wires between modules are not covered.
@@ -1808,13 +1820,13 @@ net with no DRC violation but ended with -3.9 ps of hold slack at the slow
 corner, on the reset removal check of a counter flop. It passes with the hold
 margin given above.
 
-These are 29 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
+These are 30 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
 was stopped by the out-of-memory killer in detailed routing at 7.6 GB, and
-``ctrl_large`` and ``fft_bfly_shift0`` were still running at the end of the
-session. The other lines were not run for lack of machine time, so these 21
+``ctrl_large`` and ``fft_bfly_shift1`` were still running at the end of the
+session. The other lines were not run for lack of machine time, so these 20
 have no passing layout yet:
 
-``cpr_slicer``, ``fft_bfly_shift0``, ``fft_bfly_shift1``,
+``cpr_slicer``, ``fft_bfly_shift1``,
 ``eq_tree_lane_large``, ``eq_tree_lane_small``, ``cpr_cov_small``,
 ``cpr_cov_large``, ``cpr_unwrap_small``, ``cpr_unwrap_large``,
 ``cpr_window_small``, ``cpr_window_large``, ``regs_small``,

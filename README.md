@@ -157,7 +157,7 @@ every figure are in `doc/implementation.rst`.
 |---|---|---|
 | `make synth`, earlier flow with hand-written lane models | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
 | `make synth SYNTH_TOP=... SYNTH_BUILDS=...`, present flow with extracted lane models, single units | small `msl_ctrl` at 87.2 ps on the APB path from `msl_regs` through `msl_seq` back into `msl_regs`; `msl_frame` (1,083.3 ps) and `msl_cdc` (162.1 ps, 4.89 million cells) at P = 32 | yes, for the units run |
-| `make pnr` | 29 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
+| `make pnr` | 30 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
 | `make gate` | control, frame and frequency netlists leave reset from X with every control output known, `top_e2e_p32` passes with the control and frame netlists in place | partly |
 
 ## Known issues
@@ -183,7 +183,7 @@ or `make regress` and fail neither. Each is measured in
 - No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 70% of the budget, and its 39 min on 8 cores beside a regression is over the half hour aimed at, because coverage adds about 60% to the builds and runs of the tier.
 - The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, and the equalizer's rescale at `TAG_PRE` was not timed again, because the whole run takes about an hour of a loaded machine.
 - The synthesis figures of both builds come from the earlier flow, which modelled each lane by hand, did not time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, and moved a butterfly's slack by up to about 130 ps with its batch. The present flow with extracted lane models was run only on single units, because the whole run takes about an hour of a loaded machine.
-- `make pnr` has no passing layout for 21 of its 50 lines (`cpr_slicer`, both `fft_bfly_shift*`, the two lane adder trees, both builds of `cpr_cov`, `cpr_unwrap` and `cpr_window`, `regs_small`, both builds of `ctrl`, `demap_llr_small`, and the six lines of the refinement lanes), because they were not run to the end for lack of machine time, and `demap_llr_small` was stopped by the out-of-memory killer in detailed routing. The `cordic_cpr` layout is of the 28-bit CORDIC that the carrier recovery had before its window sums widened to 31 bits.
+- `make pnr` has no passing layout for 20 of its 50 lines (`cpr_slicer`, `fft_bfly_shift1`, the two lane adder trees, both builds of `cpr_cov`, `cpr_unwrap` and `cpr_window`, `regs_small`, both builds of `ctrl`, `demap_llr_small`, and the six lines of the refinement lanes), because they were not run to the end for lack of machine time, and `demap_llr_small` was stopped by the out-of-memory killer in detailed routing. The `cordic_cpr` layout is of the 28-bit CORDIC that the carrier recovery had before its window sums widened to 31 bits.
 - The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks.
 - The ingest netlist has not been taken through reset, because the Icarus compile of its 914,269 cells needs more than the 9.6 GB that the shared machine had free.
 - The carrier recovery, timing, demapper, equalizer and dispersion units have no flat netlist, because the flat carrier recovery did not finish in an hour and the others are 4 to 17 times the ingest unit in the small build.
