@@ -2518,10 +2518,8 @@ Cases
      - ``frame_switch_*`` (unit) and ``top_slip_switch_*`` (top level,
        QPSK to 32QAM on a noise-free channel with slips in the switch
        superframe)
-     - unit passing, ``top_slip_switch_p32`` and ``top_slip_switch_large``
-       passing. ``top_slip_switch_small`` corrects and counts every slip but
-       has 23 wrong 32QAM symbols from the phase estimate of windows with
-       one inner-ring symbol (known failure)
+     - unit passing, ``top_slip_switch_p32``, ``top_slip_switch_small`` and
+       ``top_slip_switch_large`` passing with the refinement passes
    * - Cycle slips injected by the channel, corrected from the next pilot on
        and counted
      - ``top_slips_p32``, ``top_slips_small``, ``top_slips_large`` (quadrant
@@ -4049,12 +4047,13 @@ phase noise over the window of A = 96 (see Present design). Before the
 refinement the single-stage estimate levelled off between 1e-3 and 2.2e-3,
 because of its self-noise of about 2.5 degrees rms at A = 96.
 
-The top-level figures below were measured on the single-stage RTL and were not
-rerun with the model changes. At the top level ``top_fmt_qam64_p32`` runs at
-9.5e-3 at 23 dB (3.18 dB from theory) and ``top_fmt_qam64_large`` at 1.17e-2
-at 22 dB (2.53 dB). A 64QAM cold start at P = 32 locks in 274,144 symbols and
-runs at 1.17e-2 after lock against the limit of 1e-2
-(``top_acquire_qam64_p32``).
+With the refinement in the RTL, ``top_fmt_qam64_p32`` runs at 4.85e-3 at
+23 dB (2.19 dB from theory, 3.18 dB before) and fails its budget, and
+``top_fmt_qam64_large`` passes at 1.56 dB (2.53 dB before). A 64QAM cold
+start runs at 6.77e-3 after lock at P = 32 (``top_acquire_qam64_p32``, 1.17e-2
+before) and 5.26e-3 in the large build, both within 1e-2. See Carrier
+recovery refinement runs for the settling and acquisition checks of the
+P = 32 figure.
 
 32QAM phase estimate and acquisition
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -4195,13 +4194,14 @@ from theory) after a lock at 1,923,328 symbols.
 Monitor EVM SNR
 ^^^^^^^^^^^^^^^
 
-The EVM SNR of the monitor fails its tolerance for 32QAM. At 20 dB it reads
-2.5 to 2.8 dB below the ideal receiver in all three builds
-(``top_monitor_p32``, ``top_monitor_small``, ``top_monitor_large``) against
-the 2.0 dB allowed. The cause is the 32QAM phase-estimate error, where about
-6 degrees rms puts an error term near -19.6 dB. QPSK and 16QAM are within
-0.6 dB, but QPSK at 8 dB reads 0.46 to 0.53 dB above the ideal receiver
-against the 0.5 dB allowed, which is the spread of one interval.
+Before the refinement the EVM SNR of the monitor read 2.5 to 2.8 dB below
+the ideal receiver for 32QAM at 20 dB, against the 2.0 dB allowed, because
+of the 32QAM phase-estimate error. With the EVM taken from the refined
+output, every 32QAM and 64QAM point is within its tolerance and
+``top_monitor_small`` passes. ``top_monitor_p32`` and ``top_monitor_large``
+still fail on QPSK at 8 dB, which reads 0.47 to 0.56 dB above the ideal
+receiver against the 0.5 dB allowed. At that Es/N0 a decision error takes
+the error power to the nearest point and not to the sent one.
 
 Format switch with slips
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -4221,9 +4221,11 @@ found and fixed:
   ``top_slip_switch_large``. The taps are now scaled after the ``TAG_PRE``
   block.
 
-``top_slip_switch_p32`` and ``top_slip_switch_large`` now pass, with the
-slips corrected and counted. ``top_slip_switch_small`` also corrects and
-counts every slip. On the noise-free channel, 1 symbol of the first 32QAM
+With the refinement passes ``top_slip_switch_small`` passes too (see Carrier
+recovery refinement runs). The rest of this section describes the tree
+before them. ``top_slip_switch_p32`` and ``top_slip_switch_large`` passed,
+with the slips corrected and counted. ``top_slip_switch_small`` also
+corrected and counted every slip. On the noise-free channel, 1 symbol of the first 32QAM
 superframe and 22 of the second carry bit errors, and 24 do so without the
 steps (``+steps=0``). Most of them lie in one sub-block (X, symbols 4385 to
 4414 of the second superframe). Its window holds a single inner-ring symbol,
