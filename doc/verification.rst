@@ -1775,6 +1775,12 @@ start at the operating Es/N0 instead of a higher one gives 1.52e-2 against
 8 superframes, seed 1000) and 3.55e-3 against 2.76e-3 for large-build 64QAM
 at 22 dB (``acquire=22`` and ``acquire=28``).
 
+A clean ``.ci/run`` of the present RTL and testbench tree, with an empty
+home folder and no other run on the 8-core machine, passed in 32 min 31 s
+with 8,397 processor seconds (7,669 user and 728 system) and 7.3 GB peak.
+Its coverage was 99.5% of 2,584 lines, 98.8% of 1,102 branches and 124 of
+124 cover points, and the mutants ended with 25 killed and 6 equivalent.
+
 Testbench builds. With the slip, bias and refinement tests in place,
 Verilator inlined ``tick()`` and the segment tasks at every call site and
 unrolled their loops, which gave a 592 MB C++ file for the P = 32

@@ -142,8 +142,8 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | BER after lock | 1e-2 | QPSK 1.82e-3 large and 1.91e-3 small, 16QAM 5.93e-3, 32QAM 9.45e-3 at P = 32 and 7.62e-3 small, 64QAM 5.26e-3 large and 6.77e-3 at P = 32; large-build 32QAM has no lock in time | `make acquisition`, `make regress` (`top_acquire_*`) | no, large-build 32QAM |
 | Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
-| Coverage of the CI tier | 90% of lines and branches, every cover point | 99.5% of 2,523 lines, 98.9% of 1,093 branches, 124 of 124 cover points | `make test` | yes |
-| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 39 min 6 s and 7,745 processor seconds on 8 cores beside other runs, with coverage in `make test`; the last two-core figure, 1 h 37 min 22 s and 10,808 s, is of a tree without coverage and before the folded butterfly checker | `.ci/run` | processor time yes, 2 cores not measured again |
+| Coverage of the CI tier | 90% of lines and branches, every cover point | 99.5% of 2,584 lines, 98.8% of 1,102 branches, 124 of 124 cover points | `make test` | yes |
+| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 32 min 31 s and 8,397 processor seconds on 8 cores, peak 7.3 GB, with coverage in `make test` and 25 mutants killed, 6 equivalent; the last two-core figure, 1 h 37 min 22 s and 10,808 s, is of a tree without coverage and before the folded butterfly checker | `.ci/run` | processor time yes, 2 cores not measured again |
 
 ## Synthesis, layout and gate level
 
@@ -180,7 +180,7 @@ or `make regress` and fail neither. Each is measured in
 - The last complete `make regress` ran on the tree before the equalizer rescale change. A `make regress` of the tree before the carrier-recovery refinement was stopped after 56 of its tests to free the machine for the present tree, on which the CI tier, the carrier-recovery unit tests and every top-level test of 32QAM, 64QAM, the monitor and the slips were run (`doc/verification.rst`, "Carrier recovery refinement runs"). The figures of the taps and loops tables come from the earlier runs that `doc/verification.rst` names.
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the two tap rows drift apart by 0.008 to 0.025 rad per 131,072 symbols (limit 0.1 per interval), because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
-- No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 70% of the budget, and its 39 min on 8 cores beside a regression is over the half hour aimed at, because coverage adds about 60% to the builds and runs of the tier.
+- No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 76% of the budget, and its 32 min 31 s on 8 cores is over the half hour aimed at, because coverage adds about 60% to the builds and runs of the tier.
 - The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, and the equalizer's rescale at `TAG_PRE` was not timed again, because the whole run takes about an hour of a loaded machine.
 - The synthesis figures of both builds come from the earlier flow, which modelled each lane by hand, did not time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, and moved a butterfly's slack by up to about 130 ps with its batch. The present flow with extracted lane models was run only on single units, because the whole run takes about an hour of a loaded machine.
 - `make pnr` has no passing layout for 20 of its 50 lines (`cpr_slicer`, `fft_bfly_shift1`, the two lane adder trees, both builds of `cpr_cov`, `cpr_unwrap` and `cpr_window`, `regs_small`, both builds of `ctrl`, `demap_llr_small`, and the six lines of the refinement lanes), because they were not run to the end for lack of machine time, and `demap_llr_small` was stopped by the out-of-memory killer in detailed routing. The `cordic_cpr` layout is of the 28-bit CORDIC that the carrier recovery had before its window sums widened to 31 bits.
