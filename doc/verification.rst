@@ -4047,6 +4047,7 @@ With the two refinement passes in the fixed model, large-build 64QAM is
 0.50 dB from theory at BER 1e-3 on the ``phase`` channel (``make penalty
 PENALTY_ARGS="--channels phase"``), within its budget of 1.5 dB. It still
 levels off between 6e-6 and 9e-6 at 28 and 29 dB, so the floor check fails.
+That check asks for a point whose BER is below 1e-5 with 95% confidence.
 The floating-point twin of the carrier recovery gives the same level, and on
 AWGN alone the BER keeps falling, so the level comes from tracking the
 phase noise over the window of A = 96 (see Present design). Before the
@@ -4091,8 +4092,14 @@ During the radius-directed step the equalizer holds the 32QAM output power 15
 to 25% below the grid, which is why fixed ring windows failed. Whether this
 adds to the 32QAM floor was not looked into.
 
+With the refinement passes in the RTL, ``top_acquire_qam32_large`` reaches
+its first valid LLR after 2,488,960 symbols, against 2,357,888 at both edges
+in the acquisition harness, and ``top_acquire_qam32_p32`` and
+``top_acquire_qam32_small`` pass at 9.45e-3 and 7.62e-3 after lock (see
+Carrier recovery refinement runs). The rest of this paragraph describes the
+single-stage tree.
 ``top_acquire_qam32_p32`` reached valid LLRs in 1,011,424 symbols at KC 8 and
-306,912 at KC 10, and fails only its BER bound (3.0e-2 to 3.7e-2 at 20.1 dB
+306,912 at KC 10, and failed only its BER bound (3.0e-2 to 3.7e-2 at 20.1 dB
 against 1e-2, the floor above). ``top_acquire_qam32_small`` locks in 695,936
 symbols and ``top_acquire_qam32_large`` locks at +2.5 GHz, but both run
 above 1e-2 after lock.
@@ -4100,6 +4107,27 @@ above 1e-2 after lock.
 Dense formats at the top level
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
+With the refinement passes in the RTL, 32QAM is 2.03 dB from theory at its
+operating point in ``top_fmt_qam32_p32`` and 2.11 dB in
+``top_fmt_qam32_small``, and 64QAM is 2.19 dB in ``top_fmt_qam64_p32``,
+against the budget of 1.5 dB. ``top_fmt_qam64_large`` passes at 1.56 dB,
+within the budget plus three standard deviations. ``make penalty`` gives
+32QAM 1.06 dB (large) and 1.14 dB (small) at BER 1e-3. The top-level tests
+score 3 or 8 superframes at a BER near 1e-2, after a cold start at that
+Es/N0. Settling 16,384 and 32,768 blocks in place of 4,096 gives 1.83 and
+1.76 dB for 32QAM at P = 32. In the model a cold start at the operating
+point leaves 12% (small 32QAM) to 29% (large 64QAM) more errors than one at
+a higher Es/N0, so part of the loss is the equalizer's convergence at the
+operating point. The rest of the gap to the penalty harness is not
+isolated. These runs are listed in Carrier recovery refinement runs.
+
+``top_fmt_qam32_large`` locks at 1,958,144 symbols with KC 10 and loses the
+frame about 230 cycles later, with the frequency word at 33,280 units when
+the LLRs start. This is the large-build 32QAM cold start of 32QAM phase
+estimate and acquisition.
+
+The rest of this section and its table describe the earlier tree named in
+the table title.
 The formats flow acquires with the KC that ``doc/units/freq.rst`` asks for
 in each format (8 for 16QAM and 64QAM, 10 for 32QAM, 6 for QPSK), and after
 lock commits KC 6 two superframes ahead, checks that the commit reaches the
@@ -4197,6 +4225,19 @@ which is the large-build 32QAM cold start described above. Every QPSK run
 passes in every build, ``top_fmt_qpsk_large`` at 3.28e-3 at 8 dB (0.31 dB
 from theory) after a lock at 1,923,328 symbols.
 
+Refinement at carrier steps
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``cpr_slip_large`` applies eight carrier steps of 50° in 32QAM and 64QAM at
+A = 96 and A = 256, and compares the decision errors at the carrier recovery
+output with those in the PCPE stage's own symbols. It fails for 32QAM at
+A = 96, with 157 output errors against 143. Each refinement pass leaves out
+of its window every sub-block whose phase is a quarter quadrant or more from
+the centre's, but a sub-block next to a step can still be pulled by a
+neighbour whose phase lies between the two sides of the step. 64QAM, and
+32QAM at A = 256, give fewer errors than the PCPE stage in the same test.
+``cpr_slip_p32`` and ``cpr_slip_small`` pass.
+
 Monitor EVM SNR
 ^^^^^^^^^^^^^^^
 
@@ -4264,7 +4305,8 @@ before that change, the same cases gave 1.486, 1.466 and 1.458, and
 with small changes and sit near the limit. The equalizer keeps correcting the moved
 sample until the decision-directed update has unlearned it. That update loop
 is 53 blocks in the large build, which is 83% of the judged 8,192 symbols,
-against 22% at P = 32.
+against 22% at P = 32, and it sets the half-sample limit of the
+specification.
 
 The ratios were 1.15 to 1.27 on earlier trees. They rose when the
 Gram-Schmidt rounding fix removed the 16QAM floor, which lowered the
@@ -4347,10 +4389,24 @@ the second and third superframes after it.
      -
      - PASS
 
+At P = 32, 2.5 GHz is 0.163 turn per symbol, beyond the 0.125 that the
+frequency unit resolves, so ``top_reconfig_half_plus_p32`` and
+``top_reconfig_half_minus_p32`` never lock. The edge cases
+``top_reconfig_half_edge_*_p32`` run at 1.25 GHz, the edge of that build.
 ``top_reconfig_half_p32`` runs in ``make test`` (46 processor seconds), the
 others in ``make regress``. The +/-2.5 GHz cases also carry the format
 change and the saturation burst across the bank swap. A large run takes 250
 to 280 processor seconds and a P = 32 or small run 40 to 90.
+
+Equalizer MER of the small build
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The small build's equalizer output has an MER 0.9 to 1.8 dB below the large
+build's on AWGN at 35 dB, because the specification gives it 11 taps
+against 15. The equalizer twin with 15 taps gives it the large build's MER,
+and no register setting closes the gap. The gap costs about 0.17 dB of
+32QAM Es/N0 at BER 1e-3. The runs are those of the penalty harness with
+``taps=``, given in Equalizer MER of the two builds.
 
 Receiver model accuracy
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -4394,7 +4450,10 @@ estimate moves the word by at most 4,096 units plus the drift step
 review of the integrator were open: a zero estimator sum gave an angle of
 0.277 turn that stepped the word and D the same way each window, a KC
 committed while tracking a drift scaled the drift that D applies, and the
-pull-in reading is not clipped. The first two are fixed: a window whose sum
+pull-in reading is not clipped. The third is open. A saturation burst
+across two pull-in windows can move the word by up to 64,226 units, after
+which the next reading can alias to a false lock, and no test covers it yet.
+The first two are fixed: a window whose sum
 has no set bit at or above bit 10 gives no result (``freq_dropout_*``: with
 the input zeroed for 20 updates in hold neither the word nor D moves, where
 the design before the fix ended 142,364 units off), and a KC change rescales
@@ -4462,6 +4521,13 @@ The phase pin of the equalizer holds the sum of the two row phases, so a
 phase bias on one polarization only turns the rows apart at half its size.
 No test applies unequal biases.
 
+The channel of ``top_taps_yramp_edge_*`` turns the Y polarization alone by
+2.44e-5 turn per symbol. Because the pin holds only the sum of the row
+phases, the two tap rows drift apart in one direction by 0.025 (P = 32),
+0.012 (small) and 0.008 rad (large) per interval of 131,072 symbols on
+average, within the limit of 0.1 per interval (see Top-level and model
+results).
+
 Checkers, proofs and test limits
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -4489,12 +4555,30 @@ Checkers, proofs and test limits
 - The pilot vote sees only the net turn between pilots, so two slips in one
   pilot period give one correction, or none when they cancel.
 
+Regression state
+^^^^^^^^^^^^^^^^
+
+The last complete ``make regress`` ran on the tree before the equalizer
+rescale change (see Regression). A ``make regress`` of the tree before the
+carrier-recovery refinement was stopped after 56 of its tests to free the
+machine for the present tree. On the present tree the CI tier, the
+carrier-recovery unit tests and every top-level test of 32QAM, 64QAM, the
+monitor and the slips were run (see Carrier recovery refinement runs). The
+figures of the taps and loops tables come from the earlier runs that are
+named with them.
+
 CI budget and coverage
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The two-core run described under Simulation build took 10,808 processor
-seconds and 1 h 37 min against 11,000 and 100 minutes, on the tree before
-the folded butterfly checker. The 8-core run described there took 4,661
+The clean ``.ci/run`` of the present tree took 32 min 31 s on 8 cores and
+8,397 processor seconds, which is 76% of the budget of 11,000. The wall time
+is over the half hour aimed at, because coverage adds about 60% to the
+builds and runs of the tier. No two-core run of the present tree was made,
+so its two-core wall time is not measured.
+
+The last two-core run, described under Simulation build, took 10,808
+processor seconds and 1 h 37 min 22 s against 11,000 and 100 minutes, on a
+tree without coverage and before the folded butterfly checker. The 8-core run described there took 4,661
 processor seconds and 24 min 21 s, and no two-core run of that tree was
 made. The FFT butterfly checker now asserts one folded range bit per
 butterfly, marked public so that
@@ -4506,14 +4590,47 @@ on a copy of the butterfly that drops one bit too few. Mutants m21 and m30
 model and not by this checker, because they do not overflow a halving
 stage.
 
-``make coverage`` has not been run over the whole CI tier. The six unit runs
-of Coverage give 97.4% of the 588 lines and 94.5% of the 238 branches in the
-files they compile, and 40 of the 92 cover points. No other unit and no
-top-level testbench has coverage data yet, so the 90% target and the cover
-points are not shown. At the measured cost of coverage, a coverage
-``make test`` would take about 4,500 processor seconds more than today and
-does not fit the CI budget as it stands. It is therefore not part of
-``.ci/run``.
+Before coverage joined ``make test``, ``make coverage`` had been run on six
+units only. They gave 97.4% of the 588 lines and 94.5% of the 238 branches
+in the files they compiled, and 40 of the 92 cover points. No other unit and
+no top-level testbench had coverage data then. At the cost of coverage
+measured then, a coverage ``make test`` was estimated at about 4,500
+processor seconds more than the tier without it, which did not fit the CI
+budget of that tree.
+
+Synthesis, layout and gate level
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The figures of this section are given in full in ``doc/implementation.rst``.
+
+The synthesis figures of both builds come from the earlier flow, which
+modelled each lane by hand, did not time the APB path from ``msl_regs``
+through ``msl_seq`` back into ``msl_regs``, and moved the slack of a
+butterfly by up to about 130 ps with its batch. The present flow with
+extracted lane models was run only on single units. The fixes of
+``msl_freq_quartic`` and of the small ``msl_eq_tap_bank`` were timed module by
+module (+217.7 ps and +87.4 ps) and not in a whole ``make synth``, and the
+equalizer's rescale at ``TAG_PRE`` was not timed again. A whole run takes
+about an hour of a loaded machine.
+
+``make pnr`` passes 36 of the 50 lines of ``syn/pnr/blocks.list``. These 14
+have no passing layout: ``fft_bfly_shift1``, ``eq_tree_lane_large``,
+``eq_tree_lane_small``, ``cpr_cov_large``, ``cpr_unwrap_large``,
+``cpr_window_large``, ``refine_window_small``, ``refine_window_large``,
+``cpr_product_small``, ``cpr_product_large``, ``regs_small``, ``ctrl_large``,
+``ctrl_small`` and ``demap_llr_small``. They were not run to the end for lack
+of machine time, and ``demap_llr_small`` was stopped by the out-of-memory
+killer in detailed routing at 7.6 GB. The units that hold lanes are not laid
+out, because the config does not yet place lanes as hard blocks.
+
+The ingest netlist has not been taken through reset, because the Icarus
+compile of its 914,269 cells needed more than the 9.6 GB that the shared
+machine had free. The carrier recovery, timing, demapper, equalizer and
+dispersion units have no flat netlist. The flat carrier recovery did not
+finish in an hour, and the small-build totals of the other four are 4 to 17
+times that of the ingest unit. Gate-level ``top_e2e_p32`` has run with the
+control and frame netlists only, because the frequency netlist (598,298
+cells) has not been tried in the Verilator build.
 
 Requirements and their tests
 ----------------------------

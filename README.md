@@ -133,17 +133,17 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | ADC-to-LLR latency | 600 cycles | 188 large, 185 small, 185 at P = 32 | `make test` | yes |
 | RTL against the C model | bit-exact | every LLR and unit boundary equal in every test | `make test`, `make regress` | yes |
 | Model against its floating-point twin at BER 1e-2, equalizer to LLRs | 0.3 dB | 0.05 dB at most, every format of both builds, and 0.10 dB at most in `model_rx_accuracy` | `make accuracy`, `make regress` | yes |
-| Whole chain from the ADC against its twin at BER 1e-2 | 0.3 dB | every row within 0.10 dB, but large-build 32QAM locks in neither chain from the default start at 21 dB, and gives 0.26 dB when both acquire at 25 dB | `make accuracy` | yes, with large-build 32QAM acquired at 25 dB |
-| Reconfiguration, BER after the boundary over steady state | 1.5, lock kept | format 0.695 to 1.239, and 0.676 to 1.233 for every switch to or from 32QAM and 64QAM after the refinement, window 0.927 to 0.990, and 0.904 to 1.081 in 32QAM and 64QAM after the refinement, bank change of half a sample (the specification's limit) 0.979 to 1.262 at 0 and +/-2.5 GHz in the small and large builds, no loss of lock | `make regress` (`top_reconfig_*`, `top_reconfig_half_*`, `top_switch_*`, `top_window_*`) | yes |
-| Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small | `make acquisition` | QPSK yes, large-build 32QAM no (2,357,888 symbols in the harness, 2,488,960 in `top_acquire_qam32_large`) |
+| Whole chain from the ADC against its twin at BER 1e-2 | 0.3 dB | 0.10 dB at most, large-build 32QAM 0.26 dB | `make accuracy` | yes, with large-build 32QAM acquired at 25 dB |
+| Reconfiguration, BER after the boundary over steady state | 1.5, lock kept | format 0.695 to 1.239 and 0.676 to 1.233 (32QAM, 64QAM), window 0.927 to 0.990 and 0.904 to 1.081 (32QAM, 64QAM), half-sample bank change 0.979 to 1.262, no loss of lock | `make regress` (`top_reconfig_*`, `top_reconfig_half_*`, `top_switch_*`, `top_window_*`) | yes |
+| Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small | `make acquisition` | QPSK yes, large-build 32QAM no (2,357,888) |
 | Relock | 2,000,000 symbols | 929,664 large and 484,224 small at most | `make acquisition` | yes |
-| Penalty against theory at BER 1e-3 on AWGN and 200 kHz phase noise | 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM, no floor | QPSK 0.09 and 0.18 dB, 16QAM 0.27 and 0.74 dB, 32QAM 1.06 and 1.14 dB (large and small), 64QAM 0.50 dB; scored over 8 superframes per point, small-build 32QAM gives 1.69 and 1.24 dB on two channel draws; large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB | `make penalty` | no, 64QAM floor and small-build 32QAM on one draw |
-| Residual frequency after hand-over, and under a drift of 1e12 Hz/s | 256 units (wander: 256 large at 64QAM, 430 small at 32QAM) | steady lag under the drift -0.73 units at P = 32, 0.47 small, -3.03 large, with a transient peak of 243 units large and 494 small when the drift starts; -31.7, -63.5 and -14.4 units at the top level at P = 32, small and large; wander 58.2 units rms large (64QAM, 22.5 dB) and 262.7 small (32QAM, 19.4 dB) | `make regress` (`freq_drift_*`, `freq_wander_*`, `top_loops_converge_*`) | large yes, small no during the drift transient |
-| BER after lock | 1e-2 | QPSK 1.82e-3 large and 1.91e-3 small, 16QAM 5.93e-3, 32QAM 9.45e-3 at P = 32 and 7.62e-3 small, 64QAM 5.26e-3 large and 6.77e-3 at P = 32; large-build 32QAM has no lock in time | `make acquisition`, `make regress` (`top_acquire_*`) | no, large-build 32QAM |
-| Common tap phase after lock, and tap rows under a Y-only carrier phase (0.3 rad, ramps of 2.93e-6 and 2.44e-5 turn per symbol) | 0.1 rad per 131,072 symbols | largest row turn 0.0273 rad per interval, 0.0492 rad between the rows, BER 1.20e-3 to 1.33e-3 at 10 dB with no interval over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
+| Penalty against theory at BER 1e-3 on AWGN and 200 kHz phase noise | 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM, no floor | QPSK 0.09 and 0.18 dB, 16QAM 0.27 and 0.74 dB, 32QAM 1.06 and 1.14 dB (large and small), 64QAM 0.50 dB, 64QAM floor 6e-6 to 9e-6 | `make penalty` | no, 64QAM floor, small-build 32QAM 1.69 dB on one channel draw |
+| Residual frequency after hand-over, and under a drift of 1e12 Hz/s | 256 units (wander: 256 large at 64QAM, 430 small at 32QAM) | lag under the drift -0.73 (P = 32), 0.47 (small) and -3.03 (large), peak 243 large and 494 small as the drift starts, top level -31.7, -63.5 and -14.4, wander 58.2 rms large and 262.7 small | `make regress` (`freq_drift_*`, `freq_wander_*`, `top_loops_converge_*`) | large yes, small no during the drift transient |
+| BER after lock | 1e-2 | QPSK 1.82e-3 large and 1.91e-3 small, 16QAM 5.93e-3, 32QAM 9.45e-3 at P = 32 and 7.62e-3 small, 64QAM 5.26e-3 large and 6.77e-3 at P = 32 | `make acquisition`, `make regress` (`top_acquire_*`) | no, large-build 32QAM |
+| Common tap phase after lock, and tap rows under a Y-only carrier phase | 0.1 rad per 131,072 symbols | 0.0273 rad for a row, 0.0492 rad between the rows, no interval BER over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
 | Coverage of the CI tier | 90% of lines and branches, every cover point | 99.5% of 2,584 lines, 98.8% of 1,102 branches, 124 of 124 cover points | `make test` | yes |
-| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 32 min 31 s and 8,397 processor seconds on 8 cores, peak 7.3 GB, with coverage in `make test` and 25 mutants killed, 6 equivalent; the last two-core figure, 1 h 37 min 22 s and 10,808 s, is of a tree without coverage and before the folded butterfly checker | `.ci/run` | processor time yes, 2 cores not measured again |
+| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 32 min 31 s and 8,397 processor seconds on 8 cores | `.ci/run` | processor time yes, 2 cores not measured again |
 
 ## Synthesis, layout and gate level
 
@@ -157,7 +157,7 @@ every figure are in `doc/implementation.rst`.
 |---|---|---|
 | `make synth`, earlier flow with hand-written lane models | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
 | `make synth SYNTH_TOP=... SYNTH_BUILDS=...`, present flow with extracted lane models, single units | small `msl_ctrl` at 87.2 ps on the APB path from `msl_regs` through `msl_seq` back into `msl_regs`; `msl_frame` (1,083.3 ps) and `msl_cdc` (162.1 ps, 4.89 million cells) at P = 32 | yes, for the units run |
-| `make pnr` | 30 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
+| `make pnr` | 36 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
 | `make gate` | control, frame and frequency netlists leave reset from X with every control output known, `top_e2e_p32` passes with the control and frame netlists in place | partly |
 
 ## Known issues
@@ -166,32 +166,32 @@ The failing tests are in `dv/known_failures.list`. They run in `make test`
 or `make regress` and fail neither. Each is measured in
 `doc/verification.rst` under "Known failures in detail".
 
-- Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB, so `make penalty` fails its floor check (BER below 1e-5 with 95% confidence), because the refined phase still follows the Wiener phase noise over a window of A = 96, which the floating-point carrier recovery shows alike and AWGN alone does not.
-- 32QAM and 64QAM at the top level are 2.03 dB (`top_fmt_qam32_p32`), 2.11 dB (`top_fmt_qam32_small`) and 2.19 dB (`top_fmt_qam64_p32`) from theory at their operating points against 1.5 dB, where `make penalty` gives 1.06 and 1.14 dB for 32QAM at 1e-3. These tests score 3 or 8 superframes at a BER near 1e-2, after a cold start at that Es/N0. Settling 16,384 and 32,768 blocks in place of 4,096 gives 1.83 and 1.76 dB for 32QAM at P = 32, and in the model a cold start at the operating point leaves 12% (small 32QAM) to 29% (large 64QAM) more errors than one at a higher Es/N0, so part of the loss is the equalizer's convergence at the operating point. The rest of the gap to the penalty harness is not isolated. `top_fmt_qam64_large` passes at 1.56 dB.
-- Large-build 32QAM finds its first valid LLR after 2,357,888 symbols at +/-2.5 GHz in the acquisition harness and after 2,488,960 in `top_acquire_qam32_large`, against 2,000,000, because the coarse frequency word is far off and the frequency step needs a retry.
-- `cpr_slip_large` finds 157 decision errors at the carrier recovery output against 143 in its PCPE stage's own symbols, in 32QAM at A = 96 with eight 50° carrier steps, because a sub-block next to a step is still pulled by a neighbour whose phase lies between the two sides of the step. 64QAM, and 32QAM at A = 256, give fewer errors than the PCPE stage in the same test.
-- `top_fmt_qam32_large` locks at 1,958,144 symbols with KC 10 and loses the frame about 230 cycles later, with the frequency word at 33,280 units when the LLRs start, in the large-build 32QAM cold start of the item above.
-- The monitor's EVM SNR for QPSK at 8 dB reads 0.47 to 0.56 dB high against 0.5 dB allowed, because decision errors at that Es/N0 take the error power to the nearest point and not to the sent one (`top_monitor_p32`, `top_monitor_large`).
-- A bank change that moves one, two or four samples of residual dispersion gives 1.505 (`top_reconfig_minus_small`, 1.489 on the tree before the equalizer rescale change), 2.410 and 10.773 (`top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`), because such a move is beyond the specification's half-sample limit, which the equalizer's update loop sets.
-- `top_reconfig_half_plus_p32` and `top_reconfig_half_minus_p32` never lock, because 2.5 GHz at P = 32 is 0.163 turn per symbol, beyond the 0.125 that the frequency unit resolves (`top_reconfig_half_edge_*_p32` run at the P = 32 edge of 1.25 GHz).
-- The small build's equalizer output has an MER 0.9 to 1.8 dB below the large build's on AWGN at 35 dB, because the specification gives it 11 taps against 15. The equalizer twin with 15 taps gives it the large build's MER, and no register setting closes the gap, which costs about 0.17 dB of 32QAM Es/N0 at BER 1e-3 (penalty harness with `taps=`, in "Equalizer MER of the two builds" of `doc/verification.rst`).
-- When a drift of 1e12 Hz/s starts, or at a relock under it, the small build's frequency lag peaks near 494 units for about 36 updates before it settles to zero, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
-- A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review, not fixed).
-- The last complete `make regress` ran on the tree before the equalizer rescale change. A `make regress` of the tree before the carrier-recovery refinement was stopped after 56 of its tests to free the machine for the present tree, on which the CI tier, the carrier-recovery unit tests and every top-level test of 32QAM, 64QAM, the monitor and the slips were run (`doc/verification.rst`, "Carrier recovery refinement runs"). The figures of the taps and loops tables come from the earlier runs that `doc/verification.rst` names.
-- Under a Y-only carrier ramp of 2.44e-5 turn per symbol the two tap rows drift apart by 0.008 to 0.025 rad per 131,072 symbols (limit 0.1 per interval), because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
-- Only 6 bits of the timing phase reach the interpolator, so a phase that dithers across a step leaves 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate.
-- No two-core `.ci/run` of the present tree was made, so its two-core wall time is not measured, though its processor time is 76% of the budget, and its 32 min 31 s on 8 cores is over the half hour aimed at, because coverage adds about 60% to the builds and runs of the tier.
-- The quartic and tap-bank fixes were timed module by module and not in a whole `make synth`, and the equalizer's rescale at `TAG_PRE` was not timed again, because the whole run takes about an hour of a loaded machine.
-- The synthesis figures of both builds come from the earlier flow, which modelled each lane by hand, did not time the APB path through `msl_regs` and `msl_seq` back into `msl_regs`, and moved a butterfly's slack by up to about 130 ps with its batch. The present flow with extracted lane models was run only on single units, because the whole run takes about an hour of a loaded machine.
-- `make pnr` has no passing layout for 20 of its 50 lines (`cpr_slicer`, `fft_bfly_shift1`, the two lane adder trees, both builds of `cpr_cov`, `cpr_unwrap` and `cpr_window`, `regs_small`, both builds of `ctrl`, `demap_llr_small`, and the six lines of the refinement lanes), because they were not run to the end for lack of machine time, and `demap_llr_small` was stopped by the out-of-memory killer in detailed routing. The `cordic_cpr` layout is of the 28-bit CORDIC that the carrier recovery had before its window sums widened to 31 bits.
-- The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks.
-- The ingest netlist has not been taken through reset, because the Icarus compile of its 914,269 cells needs more than the 9.6 GB that the shared machine had free.
-- The carrier recovery, timing, demapper, equalizer and dispersion units have no flat netlist, because the flat carrier recovery did not finish in an hour and the others are 4 to 17 times the ingest unit in the small build.
-- Gate-level `top_e2e_p32` has run with the control and frame netlists only, because the frequency netlist (598,298 cells) has not been tried in the Verilator build.
-- The commit-chain proof covers the setting registers of each unit and not how its lanes use them, because the lanes are black boxes in the proof, so only simulation checks them.
+- Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB and fails the floor check of BER below 1e-5, because the refined phase still follows the Wiener phase noise over A = 96 (`make penalty`).
+- 32QAM is 2.03 dB (`top_fmt_qam32_p32`) and 2.11 dB (`top_fmt_qam32_small`) and 64QAM 2.19 dB (`top_fmt_qam64_p32`) from theory against 1.5 dB, partly from the equalizer's convergence after a cold start at the operating point.
+- Large-build 32QAM reaches its first valid LLR after 2,357,888 symbols at +/-2.5 GHz against 2,000,000, because the coarse frequency word is far off and the frequency step needs a retry (`make acquisition`, `top_acquire_qam32_large`).
+- In 32QAM at A = 96, `cpr_slip_large` finds 157 decision errors after the refinement against 143 from the PCPE stage, because a neighbour between the two sides of a carrier step still pulls the sub-block next to it.
+- `top_fmt_qam32_large` locks at 1,958,144 symbols in the late large-build 32QAM cold start and loses the frame about 230 cycles later, with the frequency word at 33,280 units.
+- The monitor's EVM SNR for QPSK at 8 dB reads 0.47 to 0.56 dB high against 0.5 dB, because a decision error takes the error power to the nearest point, not the sent one (`top_monitor_p32`, `top_monitor_large`).
+- A bank change that moves one, two or four samples of residual dispersion gives a BER ratio of 1.505, 2.410 and 10.773 against 1.5, because such a move is beyond the specification's half-sample limit (`top_reconfig_minus_small`, `top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`).
+- `top_reconfig_half_plus_p32` and `top_reconfig_half_minus_p32` never lock, because 2.5 GHz at P = 32 is 0.163 turn per symbol, beyond the 0.125 that the frequency unit resolves.
+- The small build's equalizer MER is 0.9 to 1.8 dB below the large build's at 35 dB, about 0.17 dB of 32QAM Es/N0 at BER 1e-3, because the specification gives it 11 taps against 15 (penalty harness, `taps=`).
+- When a drift of 1e12 Hz/s starts, the small build's frequency lag peaks near 494 units against 256 for about 36 updates, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
+- A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review finding, not fixed and not yet covered by a test).
+- The last complete `make regress` predates the equalizer rescale change, because the run of a later tree was stopped after 56 tests to free the machine for the carrier-recovery refinement runs.
+- Under a Y-only carrier ramp of 2.44e-5 turn per symbol the tap rows drift apart by 0.008 to 0.025 rad per interval, within 0.1, because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
+- A timing phase that dithers across a step leaves up to 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate, because only 6 bits of it reach the interpolator.
+- `.ci/run` takes 32 min 31 s on 8 cores against the half hour aimed at, because coverage adds about 60% to the tier, and its two-core wall time was not measured again.
+- The quartic and tap-bank fixes were timed only module by module, and the equalizer rescale at `TAG_PRE` not again, because a whole `make synth` takes about an hour of a loaded machine.
+- The whole-build `make synth` figures come from the earlier flow with hand-written lane models, because the present flow was run only on single units, a whole run taking about an hour of a loaded machine.
+- `make pnr` has no passing layout for 14 of its 50 lines (`fft_bfly_shift1`, both lane adder trees, the large `cpr_cov`, `cpr_unwrap` and `cpr_window`, the four refinement window and product lines, `regs_small`, both `ctrl` and `demap_llr_small`), because machine time ran out and `demap_llr_small` ran out of memory in detailed routing.
+- The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks (`make pnr`).
+- The ingest netlist has not been taken through reset, because the Icarus compile of its 914,269 cells needs more than the 9.6 GB that the shared machine had free (`make gate`).
+- The carrier recovery, timing, demapper, equalizer and dispersion units have no flat netlist, because the flat carrier recovery did not finish in an hour and the others are 4 to 17 times the ingest unit (`make gate`).
+- Gate-level `top_e2e_p32` has run with the control and frame netlists only, because the frequency netlist (598,298 cells) has not been tried in the Verilator build (`make gate`).
+- The commit-chain proof covers the setting registers of each unit and not how its lanes use them, because the lanes are black boxes in the proof, so only simulation checks them (`make formal`).
 - `msl_phase_slip_chk` skips the slip count of blocks whose turn cannot be read, because it reads the turn back from the symbols, and it is bound to `msl_top` only.
-- No P = 32 test can kill mutant m24, because a P = 32 block holds one sub-block.
-- slang `-Weverything` reports sign-conversion and mixed-width warnings in several units, which lint does not see because it runs slang with `-Wextra`.
+- No P = 32 test can kill mutant m24, because a P = 32 block holds one sub-block (`make mutants`).
+- slang `-Weverything` reports sign-conversion and mixed-width warnings in several units, which lint does not see because it runs slang with `-Wextra` (`make lint`).
 - The RAM macro models return old data on a read and a write of one word in one edge, because the macro libraries do not specify it.
 - The CPR window checks the epoch by parity, which is exact only for commits at least 8 sub-blocks apart, and that is enough because the commit controller guarantees the spacing.
 - Two slips in one pilot period give one correction or none, because the pilot vote sees only the net turn between pilots.
