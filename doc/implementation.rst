@@ -1274,7 +1274,7 @@ platform. The flow runs in place and writes its work under ``build/pnr/``.
 Every layout uses one config (``syn/pnr/config.mk``) and one SDC
 (``syn/pnr/msl.sdc``). Each line of ``syn/pnr/blocks.list`` names one layout: a
 name, the module, the build and any flow variables. ``MSL_PARAMS`` sets module
-parameters (``MSL_PARAMS=W_IN=28,N_IT=10``), ``CORE_UTILIZATION`` or
+parameters (``MSL_PARAMS=W_IN=31,N_IT=10``), ``CORE_UTILIZATION`` or
 ``PLACE_DENSITY`` changes the floorplan, ``MSL_BOOTH=0`` maps the multipliers as
 plain shifted adds, and ``MSL_HOLD_BUFFERS`` raises the number of hold buffers
 that timing repair may insert, in percent of the cell count (20 by default).
@@ -1416,8 +1416,9 @@ Results
 Measured with ``make pnr PNR_BLOCKS="..."`` and tabulated by
 ``syn/pnr/report.py``. Slacks are in ps after routing. Cells are counted after
 the flow's own synthesis, which gives more than ``make synth`` (5,322 against
-3,286 for the CORDIC). Minutes are the flow's step times on a machine at a
-load of about 20 on 8 cores.
+3,286 for the CORDIC at 28 bits). Minutes are the flow's step times on a
+machine at a load of about 20 on 8 cores, except in the last seven rows,
+where they are the wall time of ``make pnr``.
 
 .. list-table::
    :header-rows: 1
@@ -1482,18 +1483,6 @@ load of about 20 on 8 cores.
      - 2,234
      - 0
      - 33
-   * - cordic_cpr
-     - ``msl_cordic`` (W_IN 28, N_IT 10)
-     - large
-     - 5,322
-     - 698.7
-     - 1082.6
-     - 19.3
-     - 1626.1
-     - 16.4
-     - 5,127
-     - 0
-     - 75
    * - eq_radius_error
      - ``msl_eq_radius_error``
      - large
@@ -1794,6 +1783,90 @@ load of about 20 on 8 cores.
      - 8,545
      - 0
      - 47
+   * - cpr_slicer
+     - ``msl_cpr_slicer``
+     - large
+     - 8,016
+     - 961.9
+     - 651.4
+     - 46.3
+     - 1410.5
+     - 19.0
+     - all
+     - 0
+     - 17
+   * - cpr_decide
+     - ``msl_cpr_decide`` (SCALED 0, W_DEC 4)
+     - large
+     - 311
+     - not recorded
+     - 1440.5
+     - 17.4
+     - 1755.3
+     - 16.4
+     - all
+     - 0
+     - 2
+   * - cordic_cpr_refine
+     - ``msl_cordic`` (W_IN 21, N_IT 10)
+     - large
+     - 4,993
+     - not recorded
+     - 1147.3
+     - 12.5
+     - 1652.8
+     - 13.6
+     - all
+     - 0
+     - 8
+   * - cordic_cpr
+     - ``msl_cordic`` (W_IN 31, N_IT 10)
+     - large
+     - 5,330
+     - not recorded
+     - 1004.0
+     - 15.5
+     - 1571.0
+     - 12.9
+     - all
+     - 0
+     - 8
+   * - cpr_cov_small
+     - ``msl_cpr_cov``
+     - small
+     - 6,718
+     - not recorded
+     - 592.0
+     - 28.3
+     - 1390.9
+     - 14.7
+     - all
+     - 0
+     - 14
+   * - cpr_unwrap_small
+     - ``msl_cpr_unwrap``
+     - small
+     - 3,283
+     - not recorded
+     - 1013.2
+     - 7.2
+     - 1553.1
+     - 5.1
+     - all
+     - 0
+     - 11
+   * - cpr_window_small
+     - ``msl_cpr_window``
+     - small
+     - 9,556
+     - not recorded
+     - 766.6
+     - 52.0
+     - 1468.0
+     - 20.4
+     - all
+     - 0
+     - 16
 
 The rows from ``regs_apb`` to ``cordic_freq`` were laid out on the tree whose
 RTL is that of the last complete ``make regress``, ``regs_apb`` with the hold
@@ -1810,8 +1883,12 @@ default hold buffer count in clock tree repair on its first attempt and
 passes with ``MSL_HOLD_BUFFERS=100``, with two threads. ``monitor``,
 ``regs_large`` and ``fft_bfly_shift0`` were laid out with two threads on the
 tree before the carrier-recovery refinement, whose RTL of these modules is
-that of the present tree. Every routed net of these 30 layouts has its wire and none misses at
-either corner.
+that of the present tree. The last seven rows, from ``cpr_slicer`` on, were
+laid out on an unchanged clone of the tree whose last commit is "Record the
+CI run of the refined carrier recovery". Their routed-net counts and every
+area but that of ``cpr_slicer`` were not recorded, but every net with two or
+more pins was routed. Every routed net of these 36 layouts has its wire and
+none misses at either corner.
 The hold margins are small, 2.8 to 54.0 ps. The pins of each module are placed
 by the flow, not by its parent, so the wires between modules are not covered.
 
@@ -1820,22 +1897,23 @@ net with no DRC violation but ended with -3.9 ps of hold slack at the slow
 corner, on the reset removal check of a counter flop. It passes with the hold
 margin given above.
 
-These are 30 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
+These are 36 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
 was stopped by the out-of-memory killer in detailed routing at 7.6 GB, and
-``ctrl_large`` and ``fft_bfly_shift1`` were still running at the end of the
-session. The other lines were not run for lack of machine time, so these 20
-have no passing layout yet:
+``ctrl_large`` and ``fft_bfly_shift1`` were still running when an earlier
+series of layouts ended. The other lines were not run for lack of machine
+time, so these 14 have no passing layout yet:
 
-``cpr_slicer``, ``fft_bfly_shift1``,
-``eq_tree_lane_large``, ``eq_tree_lane_small``, ``cpr_cov_small``,
-``cpr_cov_large``, ``cpr_unwrap_small``, ``cpr_unwrap_large``,
-``cpr_window_small``, ``cpr_window_large``, ``regs_small``,
-``ctrl_large``, ``ctrl_small``, ``demap_llr_small``, ``cordic_cpr_refine``,
-``cpr_decide``, ``refine_window_small``, ``refine_window_large``,
-``cpr_product_small`` and ``cpr_product_large``.
+``fft_bfly_shift1``, ``eq_tree_lane_large``, ``eq_tree_lane_small``,
+``cpr_cov_large``, ``cpr_unwrap_large``, ``cpr_window_large``,
+``refine_window_small``, ``refine_window_large``, ``cpr_product_small``,
+``cpr_product_large``, ``regs_small``, ``ctrl_large``, ``ctrl_small`` and
+``demap_llr_small``.
 
-The ``cordic_cpr`` result above is from 28-bit inputs. The carrier recovery
-now feeds its CORDIC 31-bit window sums, and that size has not been laid out.
+``cordic_cpr`` is laid out at the 31-bit width of the window sums that the
+carrier recovery now feeds its CORDIC. An earlier layout of its 28-bit
+inputs passed with 5,322 cells, 698.7 um2, setup slacks of 1082.6 ps (slow)
+and 1626.1 ps (fast), hold slacks of 19.3 ps and 16.4 ps, 5,127 routed nets
+and no DRC violation in 75 minutes.
 
 The units that hold lanes, the equalizer products and tap bank, and the adder
 tree of ``msl_cdc_ted`` are not laid out. The tied butterflies carry the
