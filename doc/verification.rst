@@ -4578,11 +4578,11 @@ so its two-core wall time is not measured.
 
 The last two-core run, described under Simulation build, took 10,808
 processor seconds and 1 h 37 min 22 s against 11,000 and 100 minutes, on a
-tree without coverage and before the folded butterfly checker. The 8-core run described there took 4,661
-processor seconds and 24 min 21 s, and no two-core run of that tree was
-made. The FFT butterfly checker now asserts one folded range bit per
-butterfly, marked public so that
-Verilator does not put the 136 bits back into the property. That cut
+tree without coverage and before the folded butterfly checker. The 8-core
+run described there took 4,661 processor seconds and 24 min 21 s, and no
+two-core run of that tree was made. The FFT butterfly checker now asserts
+one folded range bit per butterfly, marked public so that Verilator does not
+put the 136 bits back into the property. That cut
 ``cdc_large`` from 18.96 to 14.64 processor seconds (mean of three runs each)
 and ``fft_large`` from 1.17 to 0.81, and the checker still fails ``fft_p32``
 on a copy of the butterfly that drops one bit too few. Mutants m21 and m30
