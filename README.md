@@ -167,7 +167,7 @@ or `make regress` and fail neither. Each is measured in
 `doc/verification.rst` under "Known failures in detail".
 
 - Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB and fails the floor check of BER below 1e-5, because the refined phase still follows the Wiener phase noise over A = 96 (`make penalty`).
-- 32QAM is 2.03 dB (`top_fmt_qam32_p32`) and 2.11 dB (`top_fmt_qam32_small`) and 64QAM 2.19 dB (`top_fmt_qam64_p32`) from theory against 1.5 dB, partly from the equalizer's convergence after a cold start at the operating point.
+- At the top level 32QAM is 2.03 dB (`top_fmt_qam32_p32`) and 2.11 dB (`top_fmt_qam32_small`) and 64QAM 2.19 dB (`top_fmt_qam64_p32`) from theory against 1.5 dB, partly from the equalizer's convergence after a cold start at the operating point.
 - Large-build 32QAM reaches its first valid LLR after 2,357,888 symbols at +/-2.5 GHz against 2,000,000, because the coarse frequency word is far off and the frequency step needs a retry (`make acquisition`, `top_acquire_qam32_large`).
 - In 32QAM at A = 96, `cpr_slip_large` finds 157 decision errors after the refinement against 143 from the PCPE stage, because a neighbour between the two sides of a carrier step still pulls the sub-block next to it.
 - `top_fmt_qam32_large` locks at 1,958,144 symbols in the late large-build 32QAM cold start and loses the frame about 230 cycles later, with the frequency word at 33,280 units.
