@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Mutant draw
 # Usage: dv/mutants/draw.sh COUNT SEED_NAME "UNITS WHOSE TESTS PASS"
+# MUTANT_FILES limits the draw to some files, each one optionally to a line range
+# (rtl/cpr/msl_cpr_window.v:90-118)
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:-30}
@@ -32,15 +34,21 @@ test_for() {
 # List lines of instantiated modules that hold an operator of the fixed list, are unique in
 # their file and are not yet drawn
 candidates() {
-  local file
-  for file in $(ls rtl/*/msl_*.v | grep -v '^rtl/top/'); do
+  local entry file first last
+  for entry in ${MUTANT_FILES:-$(ls rtl/*/msl_*.v | grep -v '^rtl/top/')}; do
+    file=${entry%%:*}; first=1; last=0
+    if [ "$file" != "$entry" ]; then
+      first=${entry#*:}; first=${first%-*}; last=${entry##*-}
+    fi
+    [ -f "$file" ] || { echo "no file $file" >&2; return 1; }
     grep -qw "$(basename "$file" .v)" $(ls rtl/*/*.v | grep -vx "$file") || continue
-    awk -v file="$file" '
+    awk -v file="$file" -v first="$first" -v last="$last" '
       { code = $0; sub(/\/\/.*/, "", code); gsub(/^[ \t]+|[ \t]+$/, "", code)
         text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text)
         seen[text]++; line[NR] = code; full[NR] = text }
       END {
-        for (n = 1; n <= NR; n++) {
+        if (last == 0 || last > NR) last = NR
+        for (n = first; n <= last; n++) {
           code = line[n]
           if (code == "" || seen[full[n]] > 1) continue
           if (code ~ /^(input|output|inout|wire|reg|integer|genvar|localparam|parameter|`|for *\()/ || code ~ /begin *: *g/) continue
