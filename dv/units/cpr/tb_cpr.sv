@@ -107,6 +107,9 @@ module tb_cpr;
   localparam real ROTATION_ANCHOR = 200.0;
   localparam real ROTATION_FAR = 450.0;
   localparam real ROTATION_TURN_BACK = 30.0;
+  // An input dropout of this many blocks leaves every pass window of its middle blocks empty
+  localparam integer DROPOUT_BLOCKS = 32;
+  localparam integer DROPOUT_REACH = 4;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -213,6 +216,9 @@ module tb_cpr;
   int tx_im[HISTORY][2][P];
   real carrier_of_block[HISTORY][2];
   int slip_of_cycle[WATCHDOG+1];
+  int dropout = 0;
+  int dropout_of_cycle[WATCHDOG+1];
+  int empty_windows = 0;
   int slip_measuring = 0;
   int slip_count = 0;
   int slip_format[8];
@@ -453,6 +459,10 @@ module tb_cpr;
           re = real'(int'($urandom_range(1023, 0)) - 512);
           im = real'(int'($urandom_range(1023, 0)) - 512);
         end
+        if (dropout != 0) begin
+          re = 0.0;
+          im = 0.0;
+        end
         if (pol == 0) begin
           in_x[2*k]   = clamp_sym(re);
           in_x[2*k+1] = clamp_sym(im);
@@ -594,9 +604,25 @@ module tb_cpr;
         report($sformatf("pol %0d refined phase in format %0d", pol, block_format), seen[pol],
                model_pcpe[pol]);
       if (block_format >= 2 && step != 0) refined_moved++;
+
+      // A pass whose window sums are both zero must leave the PCPE phase as it is
+      if (block_format >= 2 && dropped_window(cycle - SPEC_L_CPR)) begin
+        empty_windows++;
+        if (step != 0)
+          report($sformatf("pol %0d output phase moved with an empty window", pol), step, 0);
+      end
     end
     if (angle_of_cycle[cycle-SPEC_L_CPR] > 0) bias_sample(angle_of_cycle[cycle-SPEC_L_CPR] - 1, seen);
   endtask
+
+  // Check that every block within reach of a window centre was dropped
+  function automatic bit dropped_window(input longint centre);
+    if (centre < DROPOUT_REACH || centre + DROPOUT_REACH > cycle) return 1'b0;
+    for (longint at = centre - DROPOUT_REACH; at <= centre + DROPOUT_REACH; at++) begin
+      if (dropout_of_cycle[at] == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // Model second pass phase of every sub-block against its PCPE phase, in sine table steps
   task automatic sub_block_steps();
@@ -803,6 +829,7 @@ module tb_cpr;
     segment_of_cycle[cycle] = measuring;
     angle_of_cycle[cycle] = bias_measuring;
     slip_of_cycle[cycle] = slip_measuring;
+    dropout_of_cycle[cycle] = dropout;
     make_block(random_data);
 
     // Read the PCPE phases of the current output before the step moves the model on
@@ -999,6 +1026,28 @@ module tb_cpr;
         $display("window code %0d done, %0d mismatches so far", a, errors);
       end
       check_quality = 0;
+    end else if (test_name == "dropout") begin
+      // Input dropouts in the refined formats at the smallest and largest window, each followed
+      // by the signal again
+      check_quality = 0;
+      /*verilator unroll_disable*/
+      for (int f = 2; f <= top_format; f++) begin
+        /*verilator unroll_disable*/
+        for (int a = 0; a < WINDOWS; a += WINDOWS - 1) begin
+          segment(f, a, 2 * MIN_GAP);
+          dropout = 1;
+          repeat (DROPOUT_BLOCKS) tick(0);
+          dropout = 0;
+          repeat (2 * MIN_GAP) tick(0);
+          $display("format %0d, A = %0d dropout done, %0d mismatches so far", f, 32 * (a + 1), errors);
+        end
+      end
+      repeat (SPEC_L_CPR) tick(0);
+      $display("%0d output phases checked with empty pass windows", empty_windows);
+      if (empty_windows == 0) begin
+        errors++;
+        $display("no pass window was empty");
+      end
     end else if (test_name == "bias") begin
       // 32QAM turned by fixed angles at a low Es/N0, so a clamp of the lifted inner ring would
       // bias the PCPE phase toward the axes
