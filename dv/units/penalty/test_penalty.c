@@ -61,6 +61,12 @@ typedef struct {
   int llr_scale;
   int window_code;
   double adc_gain;
+  int exact_seed;
+  int start_symbol;
+  int track_kc;
+  int track_mu_dd;
+  long long settle_blocks;
+  int freeze;
 } pen_case_t;
 
 /* Register settings, those of the acquisition harness */
@@ -141,6 +147,9 @@ typedef struct {
   double err_x[PEN_RING][2 * MSL_G];
   double err_y[PEN_RING][2 * MSL_G];
   int err_valid[PEN_RING];
+
+  /* Equalizer held from the end of settling on */
+  int freeze_now;
 } pen_ideal_t;
 
 static int round_port(double value, int bits) { return (int)msl_sat((int64_t)floor(value + 0.5), bits); }
@@ -506,6 +515,7 @@ static void ideal_inputs(pen_ideal_t *d, msl_rx_ports_t *ports) {
 
 static void ideal_hook(void *context, int routed, msl_rx_ports_t *ports) {
   pen_ideal_t *d = (pen_ideal_t *)context;
+  if (routed && d->freeze_now) ports->equalizer->seq_eq_mode = MSL_EQ_MODE_HOLD;
   if (routed) ideal_inputs(d, ports);
   else ideal_outputs(d, ports->now);
 }
@@ -598,6 +608,9 @@ typedef struct {
   long long slip_errors;
   long long turned_errors;
   long long sub_errors;
+  long long genie_errors[2];
+  long long genie_bits;
+  long long gain_errors;
   double axis_turn;
   double input_power;
   long long input_samples;
@@ -736,6 +749,29 @@ static void fit_sub_blocks(pen_bench_t *b, int which, const int *symbol, int slo
     hr = sr / xx;
     hi = si / xx;
     error = yy - (sr * sr + si * si) / xx;
+
+    /* Decide again after dividing the sub-block by its data-aided gain */
+    {
+      double norm = hr * hr + hi * hi, c = norm > 0 ? hr / norm : 1.0, sn = norm > 0 ? hi / norm : 0.0;
+      for (k = j * MSL_SUB_LEN; k < (j + 1) * MSL_SUB_LEN; k++) {
+        int pos = bidx * b->p + k, sent = b->tx_label[slot][pos][pol];
+        double re = symbol[2 * k] * c + symbol[2 * k + 1] * sn, im = symbol[2 * k + 1] * c - symbol[2 * k] * sn;
+        if (!b->tx_payload[slot][pos]) continue;
+        b->genie_errors[which] += popcount(decide_label(b, (int)floor(re + 0.5), (int)floor(im + 0.5)) ^ sent);
+        if (which == 1) b->genie_bits += format_bits[b->tc->fmt];
+      }
+    }
+
+    /* Decide again after dividing the frame output by the mean gain of the sub-blocks so far */
+    if (which == 1) {
+      double mean = b->fit_count[1] ? b->fit_gain[1] / b->fit_count[1] : 1.0;
+      for (k = j * MSL_SUB_LEN; k < (j + 1) * MSL_SUB_LEN; k++) {
+        int pos = bidx * b->p + k, sent = b->tx_label[slot][pos][pol];
+        if (!b->tx_payload[slot][pos]) continue;
+        b->gain_errors += popcount(decide_label(b, (int)floor(symbol[2 * k] / mean + 0.5),
+                                                (int)floor(symbol[2 * k + 1] / mean + 0.5)) ^ sent);
+      }
+    }
     b->fit_error[which] += error / (hr * hr + hi * hi);
     b->fit_signal[which] += xx;
 
@@ -867,7 +903,14 @@ static void program_receiver(pen_bench_t *b) {
 
 static void program_tracking(pen_bench_t *b) {
   msl_harness_bus_t bus = {b, bus_write, bus_read, bus_run};
-  msl_harness_track(&bus, MSL_HARNESS_RELOCK_DWELL, &settings, track_kp, timing_kp(b->p));
+  int kc = b->tc->track_kc, mu = b->tc->track_mu_dd;
+
+  /* Stage the tracking KC and step with the timing gain, or commit them alone as the top-level test does */
+  if (kc >= 0) reg_write(b, MSL_CFG_FRQ, (uint32_t)kc | (settings.frq_kp << 8) | (settings.frq_ki << 16));
+  if (mu >= 0) reg_write(b, MSL_CFG_EQ, settings.mu_cma | (settings.mu_rde << 8) | ((uint32_t)mu << 16));
+  if (msl_harness_track(&bus, MSL_HARNESS_RELOCK_DWELL, &settings, track_kp, timing_kp(b->p)) < 0 &&
+      (kc >= 0 || mu >= 0))
+    reg_write(b, MSL_COMMIT_SF, bus_read(b, MSL_SF_COUNT) + 2);
 }
 
 static pen_bench_t *bench_new(const pen_case_t *tc) {
@@ -893,7 +936,8 @@ static pen_bench_t *bench_new(const pen_case_t *tc) {
   b->model = msl_rx_create(tc->p);
   b->channel = msl_channel_create(&cfg);
   if (!b->model || !b->channel) return NULL;
-  if (tc->ideal & ~(unsigned)PEN_DEMAP) {
+  if (tc->start_symbol) msl_channel_set(b->channel, "start_symbol", tc->start_symbol);
+  if ((tc->ideal & ~(unsigned)PEN_DEMAP) || tc->freeze) {
     b->ideal = ideal_create(tc->p, tc->fmt, tc->ideal, tc->cfo_hz);
     if (!b->ideal) return NULL;
     msl_rx_set_hook(b->model, ideal_hook, b->ideal);
@@ -976,10 +1020,15 @@ static int pen_run(const pen_case_t *tc) {
     bench_free(b);
     return 1;
   }
-  printf("  first valid LLR %lld symbols after reset, settling %d superframes\n", acquired,
-         tc->settle_superframes);
+  printf("  first valid LLR %lld symbols after reset, settling %lld blocks\n", acquired,
+         tc->settle_blocks > 0 ? tc->settle_blocks : (long long)tc->settle_superframes * b->geom.blocks_per_sf);
   program_tracking(b);
-  run_cycles(b, (long long)tc->settle_superframes * b->geom.blocks_per_sf);
+  run_cycles(b, tc->settle_blocks > 0 ? tc->settle_blocks
+                                      : (long long)tc->settle_superframes * b->geom.blocks_per_sf);
+  if (tc->freeze) {
+    printf("  equalizer held from here\n");
+    b->ideal->freeze_now = 1;
+  }
 
   for (k = 0; k < tc->points; k++) {
     long long losses = 0, superframes = 0;
@@ -994,6 +1043,7 @@ static int pen_run(const pen_case_t *tc) {
     memset(b->fit_phase, 0, sizeof(b->fit_phase));
     memset(b->fit_count, 0, sizeof(b->fit_count));
     b->slip_blocks = b->slip_errors = b->turned_errors = b->sub_errors = 0;
+    b->genie_errors[0] = b->genie_errors[1] = b->genie_bits = b->gain_errors = 0;
     b->axis_turn = 0.0;
     b->input_power = 0.0;
     b->input_samples = 0;
@@ -1018,7 +1068,8 @@ static int pen_run(const pen_case_t *tc) {
     printf("point P=%d format=%s channel=%s ideal=%s esn0=%.2f bits=%lld errors=%lld "
            "ideal_demap_errors=%lld superframes=%lld losses=%lld mer_eq=%.2f mer_frame=%.2f "
            "gain_eq=%.4f gain_frame=%.4f phase_rms=%.2f slip_blocks=%lld/%lld slip_errors=%lld "
-           "turned_errors=%lld sub_errors=%lld axis_turn=%.1f eq_input_power=%.0f\n",
+           "turned_errors=%lld sub_errors=%lld axis_turn=%.1f eq_input_power=%.0f "
+           "genie_eq_errors=%lld genie_frame_errors=%lld genie_bits=%lld gain_errors=%lld\n",
            tc->p, format_name[tc->fmt], tc->channel, ideal, tc->esn0[k], b->bits, b->errors,
            b->ideal_errors, superframes, losses,
            b->fit_error[0] > 0 ? 10 * log10(b->fit_signal[0] / b->fit_error[0]) : 99.0,
@@ -1028,7 +1079,8 @@ static int pen_run(const pen_case_t *tc) {
            b->fit_count[1] ? sqrt(b->fit_phase[1] / b->fit_count[1]) * 180.0 / M_PI : 0.0, b->slip_blocks,
            b->fit_count[1], b->slip_errors, b->turned_errors, b->sub_errors,
            b->fit_count[0] ? b->axis_turn / b->fit_count[0] * 180.0 / M_PI : 0.0,
-           b->input_samples ? b->input_power / b->input_samples : 0.0);
+           b->input_samples ? b->input_power / b->input_samples : 0.0, b->genie_errors[0], b->genie_errors[1],
+           b->genie_bits, b->gain_errors);
     if (b->bits == 0) fails++;
   }
   printf("  %.1f s of model time, %d APB errors\n", (double)(clock() - begin) / CLOCKS_PER_SEC,
@@ -1126,6 +1178,12 @@ static int pen_override(pen_case_t *tc, const char *text) {
   else if (!strcmp(name, "scale")) tc->llr_scale = (int)number;
   else if (!strcmp(name, "window")) tc->window_code = (int)number;
   else if (!strcmp(name, "adc_gain")) tc->adc_gain = number;
+  else if (!strcmp(name, "exact_seed")) tc->exact_seed = (int)number;
+  else if (!strcmp(name, "start_symbol")) tc->start_symbol = (int)number;
+  else if (!strcmp(name, "track_kc")) tc->track_kc = (int)number;
+  else if (!strcmp(name, "track_mu_dd")) tc->track_mu_dd = (int)number;
+  else if (!strcmp(name, "settle_blocks")) tc->settle_blocks = (long long)number;
+  else if (!strcmp(name, "freeze")) tc->freeze = (int)number;
   else if (!strcmp(name, "mu_dd")) settings.mu_dd = (uint32_t)number;
   else if (!strcmp(name, "taps")) twin_taps = (int)number;
   else if (!strcmp(name, "cd_margin")) settings.cd_margin_hz = number * 1e9;
@@ -1158,6 +1216,8 @@ int main(int argc, char **argv) {
   tc.window_code = 2;
   tc.points = 1;
   tc.esn0[0] = 20.0;
+  tc.track_kc = -1;
+  tc.track_mu_dd = -1;
   pen_channel(&tc, "awgn");
   for (k = 2; k < argc; k++) {
     if (pen_override(&tc, argv[k]) != 0) {
@@ -1165,8 +1225,8 @@ int main(int argc, char **argv) {
       return 2;
     }
   }
-  if (tc.p != 128 && tc.p != 64) {
-    printf("TEST FAILED: P must be 128 or 64\n");
+  if (tc.p != 128 && tc.p != 64 && tc.p != 32) {
+    printf("TEST FAILED: P must be 128, 64 or 32\n");
     return 2;
   }
   if (tc.p == 64 && tc.fmt == MSL_FMT_QAM64) {
@@ -1178,7 +1238,7 @@ int main(int argc, char **argv) {
     return 2;
   }
   if (tc.acquire_esn0 == 0.0) tc.acquire_esn0 = tc.esn0[0];
-  tc.seed += (uint32_t)(tc.p * 7 + tc.fmt * 101);
+  if (!tc.exact_seed) tc.seed += (uint32_t)(tc.p * 7 + tc.fmt * 101);
   fails = pen_run(&tc);
   printf("%s\n", fails ? "TEST FAILED" : "TEST PASSED");
   return fails ? 1 : 0;
