@@ -37,6 +37,7 @@ task automatic program_receiver(input int format, input real bank_cd = 0.0,
   int coef[NFFT];
   int value;
   int timing_dwell;
+  int llr_scale;
 
   // Identify the block
   apb_read(tb_reg("ID"), value);
@@ -68,7 +69,9 @@ task automatic program_receiver(input int format, input real bank_cd = 0.0,
   apb_write(tb_reg("CFG_TIM"), 2 | (0 << 8));
   apb_write(tb_reg("CFG_EQ"), 7 | (9 << 8) | (8 << 16));
   apb_write(tb_reg("CFG_FRQ"), frq_kc | (1 << 8) | (3 << 16));
-  apb_write(tb_reg("CFG_DMP_SCALE"), 16 | (16 << 8) | (16 << 16) | (16 << 24));
+  if (!$value$plusargs("llr_scale=%d", llr_scale)) llr_scale = 16;
+  if (llr_scale < 0 || llr_scale > 63) finish(1'b0, "+llr_scale out of its field");
+  apb_write(tb_reg("CFG_DMP_SCALE"), llr_scale * 32'h01010101);
   apb_write(tb_reg("FRM_LOSS"), 4);
 
   // Dwell in bits 15:0 and timeout in bits 31:16, in cycles
