@@ -4197,6 +4197,221 @@ which is the large-build 32QAM cold start described above. Every QPSK run
 passes in every build, ``top_fmt_qpsk_large`` at 3.28e-3 at 8 dB (0.31 dB
 from theory) after a lock at 1,923,328 symbols.
 
+Top-level 32QAM and 64QAM gap
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``top_fmt_qam32_p32``, ``top_fmt_qam32_small`` and ``top_fmt_qam64_p32``
+end 2.03, 2.11 and 2.19 dB from theory, while ``make penalty`` gives 1.06
+and 1.14 dB for 32QAM at BER 1e-3. The penalty harness was run under the
+conditions of these tests, one stage at a time made ideal, to find where the
+difference comes from. Most of it is the LLR scale that the testbench
+programs. A scale of 16 rounds many LLRs to zero, and the testbench scores
+the sign bit of a zero LLR as bit 0.
+
+Each run copies one test. It uses the ``phase`` channel at the test's
+Es/N0, channel seed and frame offset, and a cold start at that Es/N0 with the
+acquisition KC of the format. KC 6 is committed after lock, 4,096 blocks
+settle, and 3 superframes (P = 32) or 8 (small build) are scored. The loss
+is the Es/N0 of the run minus the theoretical Es/N0 at the measured BER, as
+the test computes it. The test's own seed is the first, each further seed
+adds 1000, and the error and bit counts are summed over the seeds. You build
+the harness with ``make penalty`` (or with the gcc line of
+``PENALTY_BUILD``) and run the table with
+
+.. code-block:: none
+
+   python3 dv/units/penalty/gap.py --binary build/penalty/penalty --out build/gap \
+       --seeds 6 --tests top_fmt_qam32_p32 top_fmt_qam64_p32
+   python3 dv/units/penalty/gap.py --binary build/penalty/penalty --out build/gap \
+       --seeds 4 --tests top_fmt_qam32_small
+
+The harness settings that this needs are ``exact_seed=1`` (the seed as
+given), ``start_symbol``, ``track_kc``, ``track_mu_dd`` (committed with the
+KC after lock), ``settle_blocks`` and ``freeze=1`` (equalizer held in
+``MSL_EQ_MODE_HOLD`` from the end of settling), and P = 32 is accepted. Each
+point also prints ``genie_frame_errors`` and ``genie_eq_errors``, the errors
+of nearest-point decisions after one data-aided complex gain per 32-symbol
+sub-block on the frame output and on the equalizer output.
+
+.. list-table:: Loss in dB from theory under the top-level conditions, ``gap.py`` (6 seeds at P = 32, 4 in the small build)
+   :header-rows: 1
+
+   * - Variant
+     - Harness settings
+     - ``top_fmt_qam32_p32``
+     - ``top_fmt_qam32_small``
+     - ``top_fmt_qam64_p32``
+   * - Test as listed
+     - ``scale=16``
+     - 1.87
+     - 2.29
+     - 2.19
+   * - LLR scale 63
+     - ``scale=63``, and every row below
+     - 1.20
+     - 1.82
+     - 1.37
+   * - Nearest-point decisions on the frame output
+     - 
+     - 1.15
+     - 1.77
+     - 1.32
+   * - Ideal ingest
+     - ``ideal=ingest``
+     - 1.23
+     - 1.65
+     - 1.36
+   * - Ideal timing
+     - ``ideal=timing``
+     - 1.12
+     - 1.69
+     - 1.33
+   * - Ideal dispersion compensation
+     - ``ideal=cdc``
+     - 1.22
+     - 1.76
+     - 1.36
+   * - Ideal equalizer
+     - ``ideal=equalizer``
+     - 1.23
+     - 1.64
+     - 1.36
+   * - Ideal frequency
+     - ``ideal=freq``
+     - 1.25
+     - 1.79
+     - 1.36
+   * - Carrier recovery twin
+     - ``ideal=cpr``
+     - 1.25
+     - 1.84
+     - 1.37
+   * - Every stand-in at once
+     - ``ideal=all``
+     - 1.24
+     - 1.71
+     - 1.29
+   * - Data-aided gain and phase per sub-block, frame output
+     - 
+     - 0.51
+     - 0.54
+     - 0.87
+   * - Mean gain of the frame output removed before the decisions
+     - 
+     - 1.09
+     - 1.70
+     - 1.29
+   * - 32,768 blocks of settling
+     - ``settle_blocks=32768``
+     - 1.03
+     - 1.71
+     - 1.26
+   * - Cold start at 26 dB, then 4,096 blocks at the test's Es/N0
+     - ``acquire=26 step=16`` (32 small)
+     - 1.21
+     - 1.74
+     - 1.34
+   * - As above, equalizer held after 16,384 blocks at 26 dB
+     - ``acquire=26 settle_blocks=16384 freeze=1``
+     - 1.18
+     - 1.47
+     - 1.34
+   * - Linewidth giving the large build's phase-noise variance per symbol
+     - ``linewidth=50000`` (100000 small)
+     - 0.94
+     - 1.58
+     - 0.93
+   * - Decision-directed step after lock
+     - ``track_mu_dd=7``, ``9`` or ``10`` (8 as listed)
+     - 1.22 to 1.26
+     - 1.80 to 1.88
+     - 1.37 to 1.39
+   * - 1 dB above the test's Es/N0, cold start included
+     - ``esn0=21``, ``20``, ``24``
+     - 1.19 (1.36e-3)
+     - 1.45 (5.11e-3)
+     - 1.58 (1.15e-3)
+   * - Measured BER at LLR scale 63
+     - 
+     - 4.05e-3
+     - 1.52e-2
+     - 2.48e-3
+   * - Theory at the test's Es/N0
+     - 
+     - 1.08e-3 (20 dB)
+     - 3.31e-3 (19 dB)
+     - 5.99e-4 (23 dB)
+
+The LLR scale accounts for 0.67, 0.47 and 0.82 dB. The scale that makes the
+LLR the natural log-likelihood ratio, ``K = 1024 G / N0`` (see the soft
+demapper specification), is 107 for 32QAM at 20 dB, 85 at 19 dB and 122 for
+64QAM at 23 dB. At 16 an LLR is 0.13 to 0.19 times the natural value, so it
+rounds to zero wherever the natural value is below 2.6 to 3.8. At 63, the
+largest scale, the LLR signs are within 0.05 dB of nearest-point decisions.
+
+The RTL gives the same. ``program_receiver`` of the top-level testbench now
+takes the scale as ``+llr_scale`` (16 when it is not given). Run from lists
+that add ``+llr_scale=63`` to the test entries (``dv/run_tests.sh --list``),
+``top_fmt_qam32_p32`` passes at 1.46 dB (5.152e-3, 1,217 errors in
+236,220 bits) and ``top_fmt_qam64_p32`` at 1.38 dB (2.487e-3, 705 errors in
+283,464 bits), against 2.03 and 2.19 dB at scale 16 in the same build. The
+RTL and the model agreed exactly in all six runs. ``top_fmt_qam32_small``
+gives 1.61 dB at scale 63 (1.313e-2, 8,268 errors in 629,920 bits) against
+2.11 dB at 16, and it still fails, by 0.5% of its bound of 1.306e-2.
+
+No stage made ideal gains more than 0.18 dB, and every stand-in at once
+gains at most 0.11 dB, so the rounding of the units is not the gap. What
+remains is the MER of the equalizer output and, above all in 32QAM, the
+carrier phase. Decisions after a data-aided gain and phase per sub-block
+lose 0.51, 0.54 and 0.87 dB, close to the MER deficit of the equalizer
+output (19.53, 18.48 and 22.16 dB at Es/N0 20, 19 and 23 dB). The phase
+estimate of the carrier recovery adds 0.64, 1.23 and 0.45 dB to that, and its
+floating-point twin adds the same, so this belongs to the algorithm at A = 96
+and not to its wordlengths. The P = 32 build runs at 15.36 GBd and the small
+build at 30.72 GBd, so the 200 kHz linewidth gives them 4 and 2 times the
+phase-noise variance per symbol of the large build. The linewidth that
+gives the large build's variance removes 0.26, 0.24 and 0.44 dB.
+
+The cold start at the operating point costs little once 4,096 blocks have
+passed. Per window of 1,024 blocks after lock, 32QAM at P = 32 loses 1.98 dB
+in the first window and 1.0 to 1.3 dB from the second window to the 24th,
+while the MER of the equalizer output still rises from 19.52 to 19.67 dB.
+64QAM goes from 1.46 dB to 1.27 dB over the same windows (harness with
+``settle_blocks=256 min=4 max=4`` and 24 points at the test's Es/N0, 6
+seeds). A different decision-directed step after lock moves none of the
+three tests by more than 0.06 dB. Only the small build gains from an
+equalizer that converged at 26 dB and was then held (0.35 dB).
+
+The tests score their loss at their own BER, not at 1e-3. At P = 32 the
+operating points give 4.1e-3 and 2.5e-3, close to the 1e-3 of the budget.
+The small build runs at 19 dB, 1.06 dB below where theory reaches 1e-3, and
+measures 1.5e-2, where decision errors degrade the phase estimate most, so
+its loss there is 0.37 dB larger than at 20 dB (below). The spread between channel seeds is larger than the counting
+statistics. At LLR scale 63 the loss of single seeds spans 0.92 to 1.50 dB
+for 32QAM at P = 32 (the test's own seed gives the 1.50), 1.61 to 1.92 dB
+in the small build and 1.32 to 1.42 dB for 64QAM. The three standard
+deviations that the testbench adds to the budget assume independent symbols.
+They move the bound to a loss of 1.71, 1.60 and 1.83 dB.
+
+The small build stays over its bound because of where it is measured. One dB
+higher, at 20 dB and 5.1e-3, its loss is 1.45 dB. The equalizer of the small
+build settles 2.4% below the grid at 19 dB (mean gain 0.976, against 0.995
+for an equalizer that converged at 26 dB and was then held), but removing
+the mean gain gains only 0.07 dB, and the decision-directed step does not
+move it. The 0.35 dB of the held equalizer was not traced further. 64QAM at
+P = 32 loses more at 24 dB (1.58 dB at 1.15e-3) than at 23 dB, which is the
+phase-noise floor at four times the large build's variance per symbol.
+
+Two changes follow, and neither is made here. The dense-format tests should
+score with LLR scale 63, either by ``+llr_scale=63`` on their entries or by
+programming ``K = 1024 G / N0`` limited to 63. With that, the P = 32 tests
+pass as measured above. The small-build 32QAM test should run where theory
+reaches 1e-3 or 0.5 dB below it, as the formats flow intends for its
+other dense runs. It runs at 19 dB, 1.06 dB below the 20.06 dB of theory at
+1e-3, and only 20 dB was measured here. Neither change needs the RTL, and
+the budget stays as specified. ``top_fmt_qam32_large``, ``top_fmt_qam64_large`` and the small and
+large 16QAM tests were not run with the new scale.
+
 Monitor EVM SNR
 ^^^^^^^^^^^^^^^
 
