@@ -40,6 +40,10 @@ Ports
      - in
      - W_TAG
      - Block tag
+   * - ``ing_sat_eq``
+     - in
+     - 1
+     - ADC saturation flag of the block on ``eq_x`` (see "Outlier clip")
    * - ``reg_stg_cfg``
      - in
      - 744
@@ -545,11 +549,11 @@ bank swap) can therefore dominate a window and give an arbitrary r anywhere in
 the detector range. The clip bounds what one such result can do. In QPSK at
 KI = 3 the word moves by at most 4,096 units in that update, and D by at most
 128 units per update. The loop then brings the word back with its own
-dynamics. A corrupted burst of up to 4 ADC blocks (saturated, or buried in
-noise so that its pilots give a strong estimate of random angle) reaches at
-most two windows at KC = 6, so in QPSK hold it must move the word by less than 8,704
-units (two clipped steps and at most 512 from D), and lock must be kept. The
-unclipped loop could move it by 16,384.
+dynamics. A corrupted burst of up to 4 ADC blocks that carries no saturation
+flag (buried in noise, so that its pilots give a strong estimate of random
+angle) reaches at most two windows at KC = 6, so in QPSK hold it must move the
+word by less than 8,704 units (two clipped steps and at most 512 from D), and
+lock must be kept. The unclipped loop could move it by 16,384.
 
 The bound of each format is set well above the noise of a healthy estimate at
 the lowest Es/N0 at which the format is used, taken as 7.3, 13.2, 16.3 and
@@ -564,6 +568,60 @@ range, so its bound is half that range, 3.2 times the rms. That clips about
 one healthy estimate in 700 at the lowest Es/N0, symmetrically, so it costs
 no bias. QPSK at 7.3 dB tolerates a far larger residual than the bound of
 256 units, so the word noise there is no concern.
+
+Saturated windows
+~~~~~~~~~~~~~~~~~
+
+The clip does not act in the pull-in, where one corrupted reading moves the
+word by half the detector range and a burst across two windows by up to
+64,226 units. A window that holds a block with ADC saturation therefore gives
+no reading at all, in the pull-in and in the hold phase alike.
+
+The block tag has no free bit, so the top level carries the flag on a delay
+line of fixed length beside the data. ``ing_sat_eq`` in cycle c is 1 when any
+bit of ``ing_sat`` was 1 in at least one cycle from c - L_SAT - 6 to
+c - L_SAT + 1, where L_SAT = L_TIM + L_CDC + L_EQ is the latency from the
+ingest output to the frequency input (76 cycles large, 70 small and 64 at
+P = 32). The block on ``eq_x`` in cycle c left the ingest unit in cycle
+c - L_SAT. The flag is stretched over 8 blocks because a saturated ADC block
+reaches the equalizer output from one block before its own (the look-ahead of
+the interpolator) to five blocks after it (the skew filter, overlap-save and
+the equalizer taps each reach one block back and the interpolator two), and
+the pilot pair across blocks at P = 32 reaches one block further. Reset
+clears the delay line, so cycles before reset count as unsaturated.
+
+The flag of block t reaches the accumulator with its block sum, in cycle
+t + 12 for COARSE and t + 15 for TRACK. A window is tainted when the flag is
+set on any block that contributes to it, including the block that ends it.
+The taint is cleared with the accumulator and travels with the sum through
+the CORDIC. A weak sum gives no result whether it is tainted or not. A strong
+tainted sum gives the following result:
+
+* COARSE: none. F, Fi and D keep their values, as after a weak sum.
+* TRACK: a result with r = 0, used if mode(c + 16) is TRACK as for any result.
+  Both steps s and d are therefore 0, so the update in cycle c + 17 is
+  Fi ← sat(Fi + (D >> 8)) and D keeps its value. The count of TRACK results n
+  does not advance.
+
+The move of F caused by a tainted window is bounded as follows. With r = 0,
+s is 0 >> KP = 0 in the pull-in and clip(0) >> KI = 0 in the hold phase, and d
+is 0. The update then changes Fi by D >> 8, and the clamp sat can only shorten
+that move because Fi always lies inside its range. F takes the value of Fi one
+cycle later. A tainted window therefore moves F by at most abs(D >> 8), which
+is never more than 2,048 units, and a tainted COARSE window moves it by
+nothing. This
+is the drift term that every update applies anyway, so the loop coasts on its
+learnt drift through the burst. A COARSE result clears D and the pull-in does
+not learn it, so in the pull-in that follows acquisition a saturation burst
+across any number of windows leaves F exactly where it was. A burst across m
+tainted windows moves F by at most m abs(D >> 8) in total. The bound checker
+asserts abs(ΔFi) ≤ abs(D >> 8) in every update of a tainted result.
+
+Under a linear drift the lag behind the carrier grows during the burst only
+by the difference between the drift and the learnt D, because no window
+corrects it. If the ADC saturates in every window, the loop keeps coasting and
+the pull-in never ends, so you should keep the ADC input level clear of full
+scale.
 
 CORDIC
 ------
@@ -593,7 +651,8 @@ Reset
 
 ``rst_n`` clears θ, F, Fa, Fi, D, the pending TRACK steps, the accumulator,
 the block count, the count of TRACK results, the pending rescale of D, the
-registered mode (HOLD), the gains, the format and its pipeline, the level Lv with its accumulator, count and window edges, and
-every tag flop in the pipeline. Data flops are not reset. An output block
+registered mode (HOLD), the gains, the format and its pipeline, the level Lv
+with its accumulator, count and window edges, the taint of the window and its
+pipeline, and every tag flop in the pipeline. Data flops are not reset. An output block
 before the pipeline has filled carries the reset tag, which has TAG_VALID
 clear.
