@@ -12,6 +12,7 @@ module msl_freq_track_sva (
     input logic [19:0] frq_drift,
     input logic frq_step_valid,
     input logic frq_result_taken,
+    input logic frq_result_tainted,
     input logic [4:0] frq_kc_change
 );
 
@@ -74,6 +75,41 @@ module msl_freq_track_sva (
       frq_drift
   ));
 
+  // A tainted window moves the word by the drift term alone and leaves the drift word
+  wire signed [23:0] integral_now = frq_integral;
+  wire signed [19:0] drift_now = frq_drift;
+  wire signed [24:0] drift_term = drift_now >>> 8;
+  wire [24:0] drift_move = drift_term < 0 ? -drift_term : drift_term;
+  logic result_tainted_before;
+  always_ff @(posedge clk) result_tainted_before <= frq_result_tainted;
+  wire tainted_step = frq_step_valid && frq_mode == FRQ_MODE_TRACK && result_tainted_before;
+
+  function automatic logic [24:0] distance(input logic signed [23:0] a,
+                                           input logic signed [23:0] b);
+    logic signed [24:0] d;
+    d = 25'(a) - 25'(b);
+    return d < 0 ? -d : d;
+  endfunction
+
+  a_taint_bound :
+  assert property (@(posedge clk) disable iff (checks_off) tainted_step |=> distance(
+      integral_now, $past(integral_now)
+  ) <= $past(
+      drift_move
+  ));
+
+  a_taint_keeps_drift :
+  assert property (@(posedge clk) disable iff (checks_off)
+      tainted_step && frq_kc_change == 5'd0 |=> $stable(
+      frq_drift
+  ));
+
+  a_taint_holds_count :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_result_tainted && frq_mode == FRQ_MODE_TRACK |=> $stable(
+      frq_pull_count
+  ));
+
   a_coarse_clears_drift :
   assert property (@(posedge clk) disable iff (checks_off)
       frq_result_taken && frq_mode == FRQ_MODE_COARSE |=> frq_drift == 20'd0);
@@ -81,16 +117,17 @@ module msl_freq_track_sva (
 endmodule
 
 bind msl_freq_track msl_freq_track_sva u_msl_freq_track_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .frq_mode        (mode),
-    .frq_word        (word),
-    .frq_integral    (integral),
-    .frq_pull_count  (pull_count),
-    .frq_format      (format),
-    .frq_loop_error  (loop_error),
-    .frq_drift       (drift),
-    .frq_step_valid  (step_valid),
-    .frq_result_taken(result_taken),
-    .frq_kc_change   (kc_change)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .frq_mode          (mode),
+    .frq_word          (word),
+    .frq_integral      (integral),
+    .frq_pull_count    (pull_count),
+    .frq_format        (format),
+    .frq_loop_error    (loop_error),
+    .frq_drift         (drift),
+    .frq_step_valid    (step_valid),
+    .frq_result_taken  (result_taken),
+    .frq_result_tainted(result_tainted),
+    .frq_kc_change     (kc_change)
 );

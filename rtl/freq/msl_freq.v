@@ -6,6 +6,7 @@ module msl_freq (
     eq_x,
     eq_y,
     eq_tag,
+    ing_sat_eq,
     reg_stg_cfg,
     seq_frq_mode,
     frq_x,
@@ -50,6 +51,7 @@ module msl_freq (
   input wire [W_SYM_BUS-1:0] eq_x;
   input wire [W_SYM_BUS-1:0] eq_y;
   input wire [W_TAG-1:0] eq_tag;
+  input wire ing_sat_eq;
   // Only the format and the frequency gains are used here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [W_CFG-1:0] reg_stg_cfg;
@@ -110,6 +112,7 @@ module msl_freq (
   reg [W_NCO-1:0] frq_theta;
   reg [P*W_NCO-1:0] frq_offset;
   reg [W_TAG-1:0] frq_tag_pipe[1:DEPTH];
+  reg [DEPTH:1] frq_sat_pipe;
   wire [W_SYM_BUS-1:0] frq_tap_x;
   wire [W_SYM_BUS-1:0] frq_tap_y;
   // Lanes past the gradient group do not report their phase
@@ -126,6 +129,8 @@ module msl_freq (
   wire signed [W_BLOCK-1:0] frq_track_im;
   wire frq_mode_estimating;
   wire frq_contribute;
+  wire frq_block_sat;
+  reg frq_taint;
   wire signed [W_BLOCK-1:0] frq_block_re;
   wire signed [W_BLOCK-1:0] frq_block_im;
   wire signed [W_ACC-1:0] frq_block_re_wide;
@@ -139,6 +144,7 @@ module msl_freq (
   reg signed [W_ACC-1:0] frq_dump_im;
   reg [CORDIC_DELAY:0] frq_result_valid;
   reg [2*CORDIC_DELAY+1:0] frq_result_mode;
+  reg [CORDIC_DELAY:0] frq_result_taint;
   wire signed [W_ANG-1:0] frq_angle;
   wire frq_result_taken;
   wire [1:0] frq_result_mode_out;
@@ -146,6 +152,7 @@ module msl_freq (
   wire [W_GAIN-1:0] frq_kc_loaded_used;
   wire [W_ACC-1:STRONG_BIT] frq_dump_magnitude;
   wire frq_dump_strong;
+  wire frq_coarse_tainted;
   integer stage;
   integer ring_stage;
 
@@ -179,12 +186,14 @@ module msl_freq (
     end
   end
 
-  // Tag pipeline
+  // Tag and saturation pipeline
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (stage = 1; stage <= DEPTH; stage = stage + 1) frq_tag_pipe[stage] <= {W_TAG{1'b0}};
+      frq_sat_pipe <= {DEPTH{1'b0}};
     end else begin
       frq_tag_pipe[1] <= eq_tag;
+      frq_sat_pipe <= {frq_sat_pipe[DEPTH-1:1], ing_sat_eq};
       for (stage = 2; stage <= DEPTH; stage = stage + 1)
       frq_tag_pipe[stage] <= frq_tag_pipe[stage-1];
     end
@@ -486,6 +495,8 @@ module msl_freq (
   assign frq_contribute = (frq_mode == FRQ_MODE_COARSE) ?
       frq_tag_pipe[STAGE_COARSE][TAG_VALID] :
       (frq_tag_pipe[STAGE_TRACK][TAG_VALID] && frq_tag_pipe[STAGE_TRACK][TAG_ALIGNED]);
+  assign frq_block_sat = (frq_mode == FRQ_MODE_COARSE) ?
+      frq_sat_pipe[STAGE_COARSE] : frq_sat_pipe[STAGE_TRACK];
   assign frq_block_re = (frq_mode == FRQ_MODE_COARSE) ? frq_coarse_re : frq_track_re;
   assign frq_block_im = (frq_mode == FRQ_MODE_COARSE) ? frq_coarse_im : frq_track_im;
   assign frq_block_re_wide = {{(W_ACC - W_BLOCK) {frq_block_re[W_BLOCK-1]}}, frq_block_re};
@@ -498,25 +509,31 @@ module msl_freq (
       frq_acc_re <= {W_ACC{1'b0}};
       frq_acc_im <= {W_ACC{1'b0}};
       frq_count <= {W_COUNT{1'b0}};
+      frq_taint <= 1'b0;
       frq_result_valid[0] <= 1'b0;
       frq_result_mode[1:0] <= FRQ_MODE_HOLD;
+      frq_result_taint[0] <= 1'b0;
     end else begin
       frq_result_valid[0] <= 1'b0;
       if (!frq_mode_estimating) begin
         frq_acc_re <= {W_ACC{1'b0}};
         frq_acc_im <= {W_ACC{1'b0}};
         frq_count  <= {W_COUNT{1'b0}};
+        frq_taint  <= 1'b0;
       end else if (frq_contribute) begin
         if (frq_count >= frq_last_count) begin
           frq_acc_re <= {W_ACC{1'b0}};
           frq_acc_im <= {W_ACC{1'b0}};
           frq_count <= {W_COUNT{1'b0}};
+          frq_taint <= 1'b0;
           frq_result_valid[0] <= 1'b1;
           frq_result_mode[1:0] <= frq_mode;
+          frq_result_taint[0] <= frq_taint || frq_block_sat;
         end else begin
           frq_acc_re <= frq_acc_re + frq_block_re_wide;
           frq_acc_im <= frq_acc_im + frq_block_im_wide;
           frq_count  <= frq_count + 1'b1;
+          frq_taint  <= frq_taint || frq_block_sat;
         end
       end
     end
@@ -545,14 +562,19 @@ module msl_freq (
       (frq_dump_im[W_ACC-1:STRONG_BIT] ^ {(W_ACC - STRONG_BIT) {frq_dump_im[W_ACC-1]}});
   assign frq_dump_strong = |frq_dump_magnitude;
 
+  // A tainted COARSE window gives no result, so the word keeps its value
+  assign frq_coarse_tainted = frq_result_taint[0] && (frq_result_mode[1:0] == FRQ_MODE_COARSE);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frq_result_valid[CORDIC_DELAY:1] <= {CORDIC_DELAY{1'b0}};
       frq_result_mode[2*CORDIC_DELAY+1:2] <= {(2 * CORDIC_DELAY) {1'b0}};
+      frq_result_taint[CORDIC_DELAY:1] <= {CORDIC_DELAY{1'b0}};
     end else begin
-      frq_result_valid[1] <= frq_result_valid[0] && frq_dump_strong;
+      frq_result_valid[1] <= frq_result_valid[0] && frq_dump_strong && !frq_coarse_tainted;
       frq_result_valid[CORDIC_DELAY:2] <= frq_result_valid[CORDIC_DELAY-1:1];
       frq_result_mode[2*CORDIC_DELAY+1:2] <= frq_result_mode[2*CORDIC_DELAY-1:0];
+      frq_result_taint[CORDIC_DELAY:1] <= frq_result_taint[CORDIC_DELAY-1:0];
     end
   end
 
@@ -561,19 +583,20 @@ module msl_freq (
 
   // Loop filter and tracking steps
   msl_freq_track u_track (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .commit      (eq_tag[TAG_COMMIT]),
-      .ki_loaded   (reg_stg_cfg[CFG_FRQ_KI_LSB+:W_GAIN]),
-      .kc_loaded   (frq_kc_loaded_used),
-      .kc_active   (frq_kc_used),
-      .kp          (frq_kp),
-      .ki          (frq_ki),
-      .format      (frq_format),
-      .mode        (frq_mode),
-      .result_taken(frq_result_taken),
-      .angle       (frq_angle),
-      .word        (frq_word)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .commit        (eq_tag[TAG_COMMIT]),
+      .ki_loaded     (reg_stg_cfg[CFG_FRQ_KI_LSB+:W_GAIN]),
+      .kc_loaded     (frq_kc_loaded_used),
+      .kc_active     (frq_kc_used),
+      .kp            (frq_kp),
+      .ki            (frq_ki),
+      .format        (frq_format),
+      .mode          (frq_mode),
+      .result_taken  (frq_result_taken),
+      .result_tainted(frq_result_taint[CORDIC_DELAY]),
+      .angle         (frq_angle),
+      .word          (frq_word)
   );
 
   assign frq_est = {{(W_STATUS - W_NCO) {frq_word[W_NCO-1]}}, frq_word};

@@ -12,6 +12,7 @@ module msl_freq_track (
     format,
     mode,
     result_taken,
+    result_tainted,
     angle,
     word
 );
@@ -55,6 +56,7 @@ module msl_freq_track (
   input wire [W_FMT-1:0] format;
   input wire [1:0] mode;
   input wire result_taken;
+  input wire result_tainted;
   input wire [W_ANG-1:0] angle;
   output reg [W_NCO-1:0] word;
 
@@ -160,7 +162,9 @@ module msl_freq_track (
   // Form the steps of a result
   assign residual = angle[W_ANG-1:1];
   assign pulling = pull_count < PULL_UPDATES;
-  assign loop_error = pulling ? residual : residual_clip(residual, format);
+  assign loop_error = result_tainted ? {W_RES{1'b0}} : pulling ? residual : residual_clip(
+      residual, format
+  );
   assign residual_wide = {{(W_NCO + 2 - W_ANG) {loop_error[W_ANG-2]}}, loop_error};
   assign shift = pulling ? kp : ki;
   assign integral_step = residual_wide >>> shift;
@@ -234,7 +238,7 @@ module msl_freq_track (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pull_count <= {W_PULL{1'b0}};
     else if (mode != FRQ_MODE_TRACK) pull_count <= {W_PULL{1'b0}};
-    else if (result_taken && pulling) pull_count <= pull_count + 1'b1;
+    else if (result_taken && pulling && !result_tainted) pull_count <= pull_count + 1'b1;
   end
 
 endmodule

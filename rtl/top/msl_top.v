@@ -213,6 +213,16 @@ module msl_top (
       .eq_tag         (eq_tag)
   );
 
+  // Saturation flags aligned with the frequency input
+  wire ing_sat_eq;
+
+  msl_freq_sat u_freq_sat (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .ing_sat   (ing_sat),
+      .ing_sat_eq(ing_sat_eq)
+  );
+
   // Frequency offset
   wire [W_SYM_BUS-1:0] frq_x;
   wire [W_SYM_BUS-1:0] frq_y;
@@ -226,6 +236,7 @@ module msl_top (
       .eq_x        (eq_x),
       .eq_y        (eq_y),
       .eq_tag      (eq_tag),
+      .ing_sat_eq  (ing_sat_eq),
       .reg_stg_cfg (reg_stg_cfg),
       .seq_frq_mode(seq_frq_mode),
       .frq_x       (frq_x),

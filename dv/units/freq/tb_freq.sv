@@ -29,6 +29,7 @@ module tb_freq;
   reg [W_SYM_BUS-1:0] eq_x = '0;
   reg [W_SYM_BUS-1:0] eq_y = '0;
   reg [W_TAG-1:0] eq_tag = '0;
+  reg ing_sat_eq = 1'b0;
   reg [W_CFG-1:0] reg_stg_cfg = '0;
   reg [1:0] seq_frq_mode = FRQ_MODE_HOLD;
   wire [W_SYM_BUS-1:0] frq_x;
@@ -43,6 +44,7 @@ module tb_freq;
       .eq_x        (eq_x),
       .eq_y        (eq_y),
       .eq_tag      (eq_tag),
+      .ing_sat_eq  (ing_sat_eq),
       .reg_stg_cfg (reg_stg_cfg),
       .seq_frq_mode(seq_frq_mode),
       .frq_x       (frq_x),
