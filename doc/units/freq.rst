@@ -6,8 +6,9 @@ both polarizations. A numerically controlled oscillator (NCO) gives every
 symbol lane its own phase, and each symbol is multiplied by the conjugate
 phasor read from a sine table. The frequency word comes from one of two
 estimators. A blind fourth-power differential estimator acquires the offset
-over the full range of 2.5 GHz either way, and a pilot-aided estimator tracks
-it once the frame is found. Both feed one shared CORDIC.
+over the full range of 2.5 GHz either way in three stages of growing symbol
+lag, and a pilot-aided estimator tracks it once the frame is found. Both feed
+one shared CORDIC.
 
 The frequency unit owns the carrier frequency. The equalizer keeps the
 common phase of its taps pinned (see the equalizer specification) and the
@@ -111,7 +112,7 @@ The differential product of a later fourth power q1 and an earlier one q0 is
   wr = (qr1 qr0 + qi1 qi0 + 2^12) >> 13, wi = (qi1 qr0 - qr1 qi0 + 2^12) >> 13
 
 with both results exact in 20 bits. The block sum D of all pairs below is
-exact in 25 bits. The scaling keeps every point of every format (up to
+exact in 26 bits. The scaling keeps every point of every format (up to
 magnitude 400) clear of the saturation, which only clips noise peaks.
 
 Ring windows
@@ -129,18 +130,21 @@ for 64QAM. In QPSK every symbol is kept.
 The windows are set against the measured symbol power, because the output
 level of the equalizer during acquisition can lie well away from the grid of
 the format (the acquisition harness shows the power of 32QAM 15 to 25% below
-the grid after RDE), and a fixed window then catches the wrong rings. For each coarse symbol (lanes 0 to 15 of
-both polarizations) r2 = u² + v² is formed as a 20-bit unsigned value. The
-block power E is the sum of r2 over these 32 symbols. E of block t reaches the
+the grid after RDE), and a fixed window then catches the wrong rings. The
+level is measured on the input block. For lanes 0 to 15 of both polarizations
+r2 = u² + v² is formed as a 20-bit unsigned value, and the block power E is
+the sum of r2 over these 32 symbols. E of block t reaches the
 level accumulator in cycle t + 8, and is added when block t has TAG_VALID.
 The sixteenth block so added sets the level Lv to the sum of the 16 values,
 and the accumulator starts again. Lv is visible from the next cycle. Reset
 clears it, and until the first level is set every 16QAM and 64QAM symbol
 falls in the outer window and no 32QAM symbol is kept.
 
-Block t is classified with the ``FMT`` held in cycle t, so a block with
-TAG_COMMIT is still classified with the previous format, and with the value of
-Lv visible in cycle t + 1. Each edge of a window is
+The symbols that are classified are those of the output block, because the
+coarse pairs are taken after derotation (see below), and r2 is formed from the
+derotated symbol. Output block t is classified with the ``FMT`` held in cycle
+t, so a block with TAG_COMMIT is still classified with the previous format,
+and with the value of Lv visible in cycle t + 1. Each edge of a window is
 
   edge = (m Lv) >> 14
 
@@ -222,10 +226,55 @@ for 32QAM.
 Pairs and block sums
 --------------------
 
-The coarse estimator (COARSE) works on the input block. Its pairs are lanes
-(k-1, k) for k = 1 to 15 of both polarizations, 30 pairs in all, and the
-block contributes when its TAG_VALID is set. The angle of D is four times the
-offset in turns per symbol, which is unambiguous within 0.125 turn per symbol.
+The coarse estimator (COARSE) works on the output block, in two groups of 16
+lanes of each polarization: lanes 0 to 15 and lanes P/2 to P/2 + 15. At
+P = 32 the two groups make up the whole block. The stage S of the estimator
+(A, B or C, below) chooses the pairs. Each stage has a longer lag than the
+one before, which divides the noise of the word by that lag, and its range
+still covers the error left by the stage before. The block contributes when
+its TAG_VALID is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 10 10 18 18
+
+   * - Stage
+     - Pairs (earlier, later), both polarizations
+     - Pairs
+     - Lag
+     - Range (units of F)
+     - Word step
+   * - A
+     - (k - 1, k) and (P/2 + k - 1, P/2 + k) for k = 1 to 15
+     - 60
+     - 1
+     - ±2^21
+     - 16ψ
+   * - B
+     - (k - 8, k) and (P/2 + k - 8, P/2 + k) for k = 8 to 15
+     - 32
+     - 8
+     - ±2^18
+     - 2ψ
+   * - C
+     - (k, P/2 + k) for k = 0 to 15
+     - 32
+     - P/2
+     - ±2^22/P
+     - ψ >> (log2 P - 5)
+
+The angle of D is 4 times the lag times the residual offset in turns per
+symbol, so the word step of a stage is 16ψ divided by its lag. In the large
+build the range of stage C is ±32,768 units (0.12 GHz) and in the small build
+±65,536 units (0.12 GHz). The lag-1 pairs of stage A resolve residuals within
+0.125 turn per symbol.
+
+Stage A is needed for the range, but its word is the noisiest, because the
+equalizer has not settled when COARSE starts and every pair carries the noise
+of two symbols against a lag of one. The pairs of stages B and C carry the
+same noise against lags of 8 and P/2, so they divide the error of the word by
+those lags and bring it well inside the pull-in range of the tracking
+estimator and the phase recovery.
 
 The tracking estimator (TRACK) works on the output block and uses the pilot
 lanes 32j (j = 0 to P/32 - 1), whose fourth power does not depend on the pilot
@@ -247,18 +296,27 @@ Accumulation and update
 -----------------------
 
 The mode input is registered once, so mode(c) is ``seq_frq_mode`` of cycle
-c - 1. The block sum of block t reaches the accumulator in cycle t + 12 for
-COARSE and t + 15 for TRACK, together with its contribute flag. The sum of
-the mode in force, mode(c), is the one used. In cycle c:
+c - 1. The block sums of output block t reach the accumulator in cycle t + 15
+for both modes, together with their contribute flag. The COARSE sum of block
+t is formed with the pairs of the stage S held in cycle t. The sum of the
+mode in force, mode(c), is the one used. In cycle c:
 
-1. If mode(c) is HOLD, or mode(c) differs from mode(c-1), the accumulator and
-   the block count are cleared.
-2. Otherwise a contributing block is added. When the count including this
+1. If mode(c) is HOLD, or mode(c) differs from mode(c-1), the accumulator,
+   the block count and the blank count are cleared.
+2. Otherwise, if the blank count is not zero, it is decremented and no block
+   is added.
+3. Otherwise a contributing block is added. When the count including this
    block reaches or exceeds N = 2^min(KC, 10) blocks, the sum including this
    block is passed to the CORDIC together with the mode, and the accumulator
    and count are cleared. A smaller KC committed while a count is running
    therefore ends that count at the next contributing block.
-   The accumulator is 36 bits, so it never overflows.
+   The accumulator is 36 bits, so it never overflows. A COARSE sum passed
+   to the CORDIC also loads the blank count with 32.
+
+The blank count keeps the next stage clear of the old word. The first block
+derotated with a word set by a result in cycle c + 16 is block c + 18, and
+its sum reaches the accumulator in cycle c + 33, the first cycle after the
+32 blank cycles.
 
 A sum passed to the CORDIC is strong when its index n (step 1 of the CORDIC
 below) is 10 or more. A weak sum gives no result. It sets no COARSE word,
@@ -274,8 +332,20 @@ less already rounds every pair product to zero.
 The CORDIC result ψ (below) of a strong sum passed in cycle c is ready in cycle
 c + 16 and is used only if mode(c + 16) equals the mode passed with the sum.
 
-A COARSE result sets F and the integral word Fi both to 16ψ in cycle c + 16,
-and clears the drift word D.
+A COARSE result in cycle c + 16 sets F and the integral word Fi both to
+sat(F + step), with the word step of the stage S held in that cycle, and
+clears the drift word D. The shift of stage C truncates. The same cycle
+advances S from A to B or from B to C, and S stays at C for every later
+result, so the word is refined once per window of stage C until COARSE ends.
+S is a 2-bit register, and it is registered as A in every cycle in which
+mode(c) is not COARSE. A weak sum leaves S unchanged, so its stage runs again.
+
+When every block contributes, F holds the word of stage C from
+3 · 2^min(KC, 10) + 81 cycles after the first cycle of COARSE (3,153 cycles
+at KC 10). You should set the dwell of the FRQ step of the sequencer
+(``SEQ_STEP5``) to at least 3 · 2^min(KC, 10) + 200 cycles and never below
+1,000, so that the frame search starts with the word of stage C. That is
+3,272 cycles for 32QAM at KC 10.
 
 A TRACK result is turned into two steps in cycle c + 16 and added to the loop
 in cycle c + 17. The extra cycle keeps the clip and the shifts out of the
@@ -592,8 +662,8 @@ Reset
 -----
 
 ``rst_n`` clears θ, F, Fa, Fi, D, the pending TRACK steps, the accumulator,
-the block count, the count of TRACK results, the pending rescale of D, the
-registered mode (HOLD), the gains, the format and its pipeline, the level Lv with its accumulator, count and window edges, and
+the block count, the blank count, the stage S (A), the count of TRACK
+results, the pending rescale of D, the registered mode (HOLD), the gains, the format and its pipeline, the level Lv with its accumulator, count and window edges, and
 every tag flop in the pipeline. Data flops are not reset. An output block
 before the pipeline has filled carries the reset tag, which has TAG_VALID
 clear.
