@@ -644,8 +644,8 @@ Saturated windows
 
 The clip does not act in the pull-in, where one corrupted reading moves the
 word by half the detector range and a burst across two windows by up to
-64,226 units. A window that holds a block with ADC saturation therefore gives
-no reading at all, in the pull-in and in the hold phase alike.
+64,226 units. A TRACK window that holds a block with ADC saturation therefore
+has its reading clipped in the pull-in as well.
 
 The block tag has no free bit, so the top level carries the flag on a delay
 line of fixed length beside the data. ``ing_sat_eq`` in cycle c is 1 when any
@@ -661,40 +661,72 @@ the pilot pair across blocks at P = 32 reaches one block further. Reset
 clears the delay line, so cycles before reset count as unsaturated.
 
 The flag of block t reaches the accumulator with its block sums, in cycle
-t + 15. A window is tainted when the flag is
-set on any block that contributes to it, including the block that ends it.
-A block that arrives while the blank count runs is not added and does not
-taint the window.
-The taint is cleared with the accumulator and travels with the sum through
-the CORDIC. A weak sum gives no result whether it is tainted or not. A strong
-tainted sum gives the following result:
+t + 15. A window is tainted when the flag is set on any block that
+contributes to it, including the block that ends it. A block that arrives
+while the blank count runs is not added and does not taint the window. The
+taint is cleared with the accumulator and travels with the sum through the
+CORDIC. The taint changes only the TRACK results. A tainted TRACK result is
+taken like any other and advances the count n, but its reading is clip(r) in
+the pull-in as in the hold phase, with the bound B of the format:
 
-* COARSE: none. F, Fi, D and the stage S keep their values, as after a weak
-  sum.
-* TRACK: a result with r = 0, used if mode(c + 16) is TRACK as for any result.
-  Both steps s and d are therefore 0, so the update in cycle c + 17 is
-  Fi ← sat(Fi + (D >> 8)) and D keeps its value. The count of TRACK results n
-  does not advance.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
 
-The move of F caused by a tainted window is bounded as follows. With r = 0,
-s is 0 >> KP = 0 in the pull-in and clip(0) >> KI = 0 in the hold phase, and d
-is 0. The update then changes Fi by D >> 8, and the clamp sat can only shorten
-that move because Fi always lies inside its range. F takes the value of Fi one
-cycle later. A tainted window therefore moves F by at most abs(D >> 8), which
-is never more than 2,048 units, and a tainted COARSE window moves it by
-nothing. This
-is the drift term that every update applies anyway, so the loop coasts on its
-learnt drift through the burst. A COARSE result clears D and the pull-in does
-not learn it, so in the pull-in that follows acquisition a saturation burst
-across any number of windows leaves F exactly where it was. A burst across m
-tainted windows moves F by at most m abs(D >> 8) in total. The bound checker
-asserts abs(ΔFi) ≤ abs(D >> 8) in every update of a tainted result.
+   * - Step
+     - Pull-in (n < 8), tainted
+     - Hold (n ≥ 8), tainted or not
+   * - Frequency step s
+     - clip(r) >> KP
+     - clip(r) >> KI
+   * - Drift step d
+     - 0
+     - (clip(r) · 2^8) >> min(2 KI + 2, 31)
 
-Under a linear drift the lag behind the carrier grows during the burst only
-by the difference between the drift and the learnt D, because no window
-corrects it. If the ADC saturates in every window, the loop keeps coasting and
-the pull-in never ends, so you should keep the ADC input level clear of full
-scale.
+A COARSE result ignores the taint. An ADC loaded for a low quantization
+noise clips a noise peak now and then, and at the default gain of the test
+channel most windows hold a saturated block. A COARSE window that gave no
+result, or a TRACK window that gave no reading, would then stall the
+acquisition. The clip keeps every window useful and bounds only what a window
+can do.
+
+The move of F caused by a tainted pull-in window is bounded as follows. The
+clip holds the reading to -B ≤ clip(r) ≤ B - 1, so abs(s) ≤ B >> KP for every
+KP from 1 to log2 B. The update adds s and D >> 8 to Fi, and the clamp sat
+can only shorten that move because Fi always lies inside its range. F takes
+the value of Fi one cycle later. A tainted pull-in window therefore moves F by
+at most (B >> KP) + abs(D >> 8), and a COARSE result clears D and the pull-in
+does not learn it, so in the pull-in that follows acquisition the move is at
+most B >> KP. A saturation burst across two pull-in windows at KP = 1 then
+moves F by at most B, as listed below, against 64,226 units unclipped. The
+bound checker asserts abs(ΔFi) ≤ max(B >> shift, 1) + abs(D >> 8) in every
+update of a tainted result, with the shift of the row in use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Format
+     - One tainted pull-in window (KP = 1)
+     - Two tainted pull-in windows (KP = 1)
+   * - QPSK
+     - 16,384
+     - 32,768
+   * - 16QAM
+     - 8,192
+     - 16,384
+   * - 32QAM
+     - 4,096
+     - 8,192
+   * - 64QAM
+     - 2,048
+     - 4,096
+
+The move stays inside the range of 65,536 units of the tracking estimator
+from a residual of up to 32,767 units (QPSK), so the next reading cannot
+alias. When most windows are tainted the pull-in reads like the hold phase
+with the pull-in gain, which still halves any residual inside B at each
+update. A larger residual is then reduced by B >> KP per update.
 
 CORDIC
 ------
