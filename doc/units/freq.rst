@@ -251,11 +251,11 @@ its TAG_VALID is set.
      - ±2^21
      - 16ψ
    * - B
-     - (k - 8, k) and (P/2 + k - 8, P/2 + k) for k = 8 to 15
-     - 32
-     - 8
-     - ±2^18
-     - 2ψ
+     - (k - 4, k) and (P/2 + k - 4, P/2 + k) for k = 4 to 15
+     - 48
+     - 4
+     - ±2^19
+     - 4ψ
    * - C
      - (k, P/2 + k) for k = 0 to 15
      - 32
@@ -272,7 +272,7 @@ build the range of stage C is ±32,768 units (0.12 GHz) and in the small build
 Stage A is needed for the range, but its word is the noisiest, because the
 equalizer has not settled when COARSE starts and every pair carries the noise
 of two symbols against a lag of one. The pairs of stages B and C carry the
-same noise against lags of 8 and P/2, so they divide the error of the word by
+same noise against lags of 4 and P/2, so they divide the error of the word by
 those lags and bring it well inside the pull-in range of the tracking
 estimator and the phase recovery.
 
