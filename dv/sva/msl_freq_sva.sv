@@ -9,9 +9,7 @@ module msl_freq_sva (
     input logic [23:0] frq_theta,
     input logic frq_dump_valid,
     input logic frq_dump_strong,
-    input logic frq_cordic_valid,
-    input logic frq_dump_tainted,
-    input logic [1:0] frq_dump_mode
+    input logic frq_cordic_valid
 );
 
   // Hold every check until a reset has been seen, because flops start random
@@ -50,11 +48,6 @@ module msl_freq_sva (
   assert property (@(posedge clk) disable iff (checks_off)
       frq_dump_valid && !frq_dump_strong |=> !frq_cordic_valid);
 
-  // A tainted COARSE window never reaches the word
-  a_coarse_taint_dropped :
-  assert property (@(posedge clk) disable iff (checks_off)
-      frq_dump_valid && frq_dump_tainted && frq_dump_mode == FRQ_MODE_COARSE |=> !frq_cordic_valid);
-
 endmodule
 
 bind msl_freq msl_freq_sva u_msl_freq_sva (
@@ -66,7 +59,5 @@ bind msl_freq msl_freq_sva u_msl_freq_sva (
     .frq_theta       (frq_theta),
     .frq_dump_valid  (frq_result_valid[0]),
     .frq_dump_strong (frq_dump_strong),
-    .frq_cordic_valid(frq_result_valid[1]),
-    .frq_dump_tainted(frq_result_taint[0]),
-    .frq_dump_mode   (frq_result_mode[1:0])
+    .frq_cordic_valid(frq_result_valid[1])
 );

@@ -13,6 +13,7 @@ module msl_freq_track_sva (
     input logic frq_step_valid,
     input logic frq_result_taken,
     input logic frq_result_tainted,
+    input logic [4:0] frq_shift,
     input logic [4:0] frq_kc_change
 );
 
@@ -75,13 +76,18 @@ module msl_freq_track_sva (
       frq_drift
   ));
 
-  // A tainted window moves the word by the drift term alone and leaves the drift word
+  // A tainted window is clipped in the pull-in too, so its step stays within the bound
   wire signed [23:0] integral_now = frq_integral;
   wire signed [19:0] drift_now = frq_drift;
   wire signed [24:0] drift_term = drift_now >>> 8;
   wire [24:0] drift_move = drift_term < 0 ? -drift_term : drift_term;
+  wire [24:0] step_limit = (bound >> frq_shift) == 0 ? 25'd1 : 25'(bound >> frq_shift);
   logic result_tainted_before;
-  always_ff @(posedge clk) result_tainted_before <= frq_result_tainted;
+  logic [24:0] step_limit_before;
+  always_ff @(posedge clk) begin
+    result_tainted_before <= frq_result_tainted;
+    step_limit_before <= step_limit;
+  end
   wire tainted_step = frq_step_valid && frq_mode == FRQ_MODE_TRACK && result_tainted_before;
 
   function automatic logic [24:0] distance(input logic signed [23:0] a,
@@ -91,23 +97,17 @@ module msl_freq_track_sva (
     return d < 0 ? -d : d;
   endfunction
 
+  a_taint_clip :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_result_taken && frq_result_tainted |-> hold_inside);
+
   a_taint_bound :
   assert property (@(posedge clk) disable iff (checks_off) tainted_step |=> distance(
       integral_now, $past(integral_now)
   ) <= $past(
+      step_limit_before
+  ) + $past(
       drift_move
-  ));
-
-  a_taint_keeps_drift :
-  assert property (@(posedge clk) disable iff (checks_off)
-      tainted_step && frq_kc_change == 5'd0 |=> $stable(
-      frq_drift
-  ));
-
-  a_taint_holds_count :
-  assert property (@(posedge clk) disable iff (checks_off)
-      frq_result_tainted && frq_mode == FRQ_MODE_TRACK |=> $stable(
-      frq_pull_count
   ));
 
   a_coarse_clears_drift :
@@ -129,5 +129,6 @@ bind msl_freq_track msl_freq_track_sva u_msl_freq_track_sva (
     .frq_step_valid    (step_valid),
     .frq_result_taken  (result_taken),
     .frq_result_tainted(result_tainted),
+    .frq_shift         (shift),
     .frq_kc_change     (kc_change)
 );

@@ -9,4 +9,5 @@ rtl/freq/msl_freq_pair.v
 rtl/freq/msl_freq_sum.v
 rtl/freq/msl_freq_track.v
 rtl/freq/msl_freq_sat.v
+rtl/freq/msl_freq_level.v
 rtl/freq/msl_freq.v

@@ -22,7 +22,7 @@ module msl_freq (
   localparam integer W_NCO = 24;
   localparam integer W_Q = 16;
   localparam integer W_DIFF = 20;
-  localparam integer W_BLOCK = 25;
+  localparam integer W_BLOCK = 26;
   localparam integer W_ACC = 36;
   localparam integer W_ANG = 18;
   localparam integer W_COUNT = 10;
@@ -30,21 +30,19 @@ module msl_freq (
   localparam [W_GAIN-1:0] MAX_KC = 5'd10;
   localparam integer N_IT = 14;
   localparam integer LOG2_P = $clog2(P);
-  localparam integer COARSE_PAIRS = 2 * (G - 1);
+  localparam integer HALF = P / 2;
+  localparam integer COARSE_PAIRS = 4 * (G - 1);
+  localparam integer LONG_LAG = 4;
   localparam integer TRACK_PAIRS = 2 * SUB_BLOCKS;
   localparam integer STAGE_OUT = L_FRQ;
-  localparam integer STAGE_COARSE = 12;
   localparam integer STAGE_PILOT = 8;
   localparam integer STAGE_POWER = 8;
-  localparam integer W_POWER_IN = W_FRQ_R2 + 1;
-  localparam integer W_POWER = 26;
-  localparam integer W_LEVEL = 29;
-  localparam integer W_LEVEL_COUNT = 4;
-  localparam integer W_PRODUCT = W_LEVEL + 7;
   localparam integer STAGE_TRACK = 15;
   localparam integer DEPTH = STAGE_TRACK;
   localparam integer CORDIC_DELAY = N_IT + 1;
   localparam integer STRONG_BIT = 10;
+  localparam integer W_BLANK = 6;
+  localparam [W_BLANK-1:0] BLANK_CYCLES = 6'd32;
 
   input wire clk;
   input wire rst_n;
@@ -63,48 +61,23 @@ module msl_freq (
   output wire [W_PH_BUS-1:0] frq_ph;
   output wire [W_STATUS-1:0] frq_est;
 
-  // Edge of a ring window, the level times a constant in 1/32 of the mean symbol power
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [W_FRQ_EDGE-1:0] level_edge;
-    input [W_LEVEL-1:0] level;
-    input integer multiple;
-    reg [W_PRODUCT-1:0] product;
-    begin
-      product = {{(W_PRODUCT - W_LEVEL) {1'b0}}, level} * multiple[6:0];
-      level_edge = product[FRQ_LEVEL_SHIFT+:W_FRQ_EDGE];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   reg [W_GAIN-1:0] frq_kc;
   reg [W_GAIN-1:0] frq_kp;
   reg [W_GAIN-1:0] frq_ki;
   reg [W_FMT-1:0] frq_format;
-  reg [W_FMT-1:0] frq_ring_format[1:3];
-  wire [2*G*W_FRQ_R2-1:0] frq_coarse_radius;
-  wire [2*G*W_POWER_IN-1:0] frq_power_terms;
-  wire signed [W_POWER-1:0] frq_block_power;
-  wire [W_LEVEL-1:0] frq_block_power_wide;
-  reg [W_LEVEL-1:0] frq_level_acc;
-  reg [W_LEVEL_COUNT-1:0] frq_level_count;
-  reg [W_LEVEL-1:0] frq_level;
-  reg [W_FRQ_EDGE-1:0] frq_level_qam16_inner;
-  reg [W_FRQ_EDGE-1:0] frq_level_qam16_outer;
-  reg [W_FRQ_EDGE-1:0] frq_level_qam32_inner;
-  reg [W_FRQ_EDGE-1:0] frq_level_qam32_low;
-  reg [W_FRQ_EDGE-1:0] frq_level_qam32_high;
-  reg [W_FRQ_EDGE-1:0] frq_level_qam64_inner;
-  reg [W_FRQ_EDGE-1:0] frq_level_qam64_low;
-  reg [W_FRQ_EDGE-1:0] frq_level_qam64_high;
-  reg [W_FRQ_EDGE-1:0] frq_level_qam64_outer;
-  reg [W_FRQ_EDGE-1:0] frq_inner_high;
-  reg [W_FRQ_EDGE-1:0] frq_middle_low;
-  reg [W_FRQ_EDGE-1:0] frq_middle_high;
-  reg [W_FRQ_EDGE-1:0] frq_outer_low;
-  // Pilot fourth powers need no radius
+  wire [W_FMT-1:0] frq_ring_format;
+  wire [W_FRQ_EDGE-1:0] frq_inner_high;
+  wire [W_FRQ_EDGE-1:0] frq_middle_low;
+  wire [W_FRQ_EDGE-1:0] frq_middle_high;
+  wire [W_FRQ_EDGE-1:0] frq_outer_low;
+  // The coarse and pilot fourth powers need no radius
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [4*G*W_FRQ_R2-1:0] frq_coarse_radius;
   wire [2*SUB_BLOCKS*W_FRQ_R2-1:0] frq_pilot_radius;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [W_FRQ_STAGE-1:0] frq_stage;
+  reg [W_FRQ_STAGE-1:0] frq_stage_pipe[1:STAGE_PILOT];
+  reg [W_BLANK-1:0] frq_blank;
   reg [1:0] frq_mode;
   reg [1:0] frq_mode_prev;
   wire [W_NCO-1:0] frq_word;
@@ -113,13 +86,13 @@ module msl_freq (
   reg [P*W_NCO-1:0] frq_offset;
   reg [W_TAG-1:0] frq_tag_pipe[1:DEPTH];
   reg [DEPTH:1] frq_sat_pipe;
-  wire [W_SYM_BUS-1:0] frq_tap_x;
-  wire [W_SYM_BUS-1:0] frq_tap_y;
-  // Lanes past the gradient group do not report their phase
+  // Lanes past the gradient group do not report their phase or feed the level
   /* verilator lint_off UNUSEDSIGNAL */
   wire [P*W_PH-1:0] frq_lane_phase;
+  wire [W_SYM_BUS-1:0] frq_tap_x;
+  wire [W_SYM_BUS-1:0] frq_tap_y;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [2*2*G*W_Q-1:0] frq_coarse_quad;
+  wire [4*G*2*W_Q-1:0] frq_coarse_quad;
   wire [COARSE_PAIRS*2*W_DIFF-1:0] frq_coarse_diff;
   wire [2*2*SUB_BLOCKS*W_Q-1:0] frq_pilot_quad;
   wire [TRACK_PAIRS*2*W_DIFF-1:0] frq_track_diff;
@@ -129,7 +102,6 @@ module msl_freq (
   wire signed [W_BLOCK-1:0] frq_track_im;
   wire frq_mode_estimating;
   wire frq_contribute;
-  wire frq_block_sat;
   reg frq_taint;
   wire signed [W_BLOCK-1:0] frq_block_re;
   wire signed [W_BLOCK-1:0] frq_block_im;
@@ -152,9 +124,7 @@ module msl_freq (
   wire [W_GAIN-1:0] frq_kc_loaded_used;
   wire [W_ACC-1:STRONG_BIT] frq_dump_magnitude;
   wire frq_dump_strong;
-  wire frq_coarse_tainted;
   integer stage;
-  integer ring_stage;
 
   assign frq_kc_loaded = reg_stg_cfg[CFG_FRQ_KC_LSB+:W_GAIN];
   assign frq_kc_loaded_used = (frq_kc_loaded > MAX_KC) ? MAX_KC : frq_kc_loaded;
@@ -174,28 +144,22 @@ module msl_freq (
     end
   end
 
-  // Delay the format to the ring windows, taking it before its own block commits
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (ring_stage = 1; ring_stage <= 3; ring_stage = ring_stage + 1)
-      frq_ring_format[ring_stage] <= {W_FMT{1'b0}};
-    end else begin
-      frq_ring_format[1] <= frq_format;
-      for (ring_stage = 2; ring_stage <= 3; ring_stage = ring_stage + 1)
-      frq_ring_format[ring_stage] <= frq_ring_format[ring_stage-1];
-    end
-  end
-
   // Tag and saturation pipeline
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (stage = 1; stage <= DEPTH; stage = stage + 1) frq_tag_pipe[stage] <= {W_TAG{1'b0}};
       frq_sat_pipe <= {DEPTH{1'b0}};
+      for (stage = 1; stage <= STAGE_PILOT; stage = stage + 1) frq_stage_pipe[stage] <= FRQ_STAGE_A;
     end else begin
       frq_tag_pipe[1] <= eq_tag;
       frq_sat_pipe <= {frq_sat_pipe[DEPTH-1:1], ing_sat_eq};
-      for (stage = 2; stage <= DEPTH; stage = stage + 1)
-      frq_tag_pipe[stage] <= frq_tag_pipe[stage-1];
+      frq_stage_pipe[1] <= frq_stage;
+      for (stage = 2; stage <= STAGE_PILOT; stage = stage + 1) begin
+        frq_stage_pipe[stage] <= frq_stage_pipe[stage-1];
+      end
+      for (stage = 2; stage <= DEPTH; stage = stage + 1) begin
+        frq_tag_pipe[stage] <= frq_tag_pipe[stage-1];
+      end
     end
   end
 
@@ -248,22 +212,36 @@ module msl_freq (
 
   assign frq_ph = frq_lane_phase[W_PH_BUS-1:0];
 
-  // Coarse estimator, fourth powers of the gradient group
+  // Level of the input block and the ring window edges
+  msl_freq_level u_level (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .format     (frq_format),
+      .symbols    ({frq_tap_y[0+:2*G*W_SYM], frq_tap_x[0+:2*G*W_SYM]}),
+      .block_valid(frq_tag_pipe[STAGE_POWER][TAG_VALID]),
+      .ring_format(frq_ring_format),
+      .inner_high (frq_inner_high),
+      .middle_low (frq_middle_low),
+      .middle_high(frq_middle_high),
+      .outer_low  (frq_outer_low)
+  );
+
+  // Coarse estimator, fourth powers of two lane groups of the output block
   generate
-    for (lane = 0; lane < 2 * G; lane = lane + 1) begin : g_coarse_quad
-      localparam integer SOURCE = lane % G;
+    for (lane = 0; lane < 4 * G; lane = lane + 1) begin : g_coarse_quad
+      localparam integer SOURCE = ((lane / G) % 2) * HALF + lane % G;
       // One lane of the bus is read
       /* verilator lint_off UNUSEDSIGNAL */
       wire [W_SYM_BUS-1:0] source_bus;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign source_bus = (lane < G) ? frq_tap_x : frq_tap_y;
+      assign source_bus = (lane < 2 * G) ? frq_x : frq_y;
 
       msl_freq_quartic #(
           .RINGS(1)
       ) u_quartic (
           .clk        (clk),
-          .format     (frq_ring_format[3]),
+          .format     (frq_ring_format),
           .inner_high (frq_inner_high),
           .middle_low (frq_middle_low),
           .middle_high(frq_middle_high),
@@ -276,129 +254,66 @@ module msl_freq (
       );
     end
 
+    // Pair k of a group takes lanes (k-1, k) in stage A and (k-4, k) in stage B. Stage C pairs
+    // lane k of the first group with lane k of the second on the second group's pairs, and
+    // lane 0 with lane 0 on the first pair of the first group.
     for (pair = 0; pair < COARSE_PAIRS; pair = pair + 1) begin : g_coarse_pair
-      localparam integer LATER = (pair / (G - 1)) * G + (pair % (G - 1)) + 1;
+      localparam integer POL = pair / (2 * (G - 1));
+      localparam integer GROUP = (pair / (G - 1)) % 2;
+      localparam integer K = pair % (G - 1) + 1;
+      localparam integer BASE = POL * 2 * G;
+      localparam integer LATER_A = BASE + GROUP * G + K;
+      localparam integer EARLIER_B = (K >= LONG_LAG) ? LATER_A - LONG_LAG : LATER_A - 1;
+      localparam integer LATER_C = (GROUP == 1) ? LATER_A : (K == 1) ? BASE + G : LATER_A;
+      localparam integer EARLIER_C = (GROUP == 1) ? BASE + K : (K == 1) ? BASE : LATER_A - 1;
+      localparam [0:0] USED_B = (K >= LONG_LAG);
+      localparam [0:0] USED_C = (GROUP == 1) || (K == 1);
+      reg [2*W_Q-1:0] later;
+      reg [2*W_Q-1:0] earlier;
+      reg used;
+
+      // Select the lanes of the stage
+      always @(*) begin
+        case (frq_stage_pipe[STAGE_PILOT])
+          FRQ_STAGE_B: begin
+            later   = frq_coarse_quad[2*LATER_A*W_Q+:2*W_Q];
+            earlier = frq_coarse_quad[2*EARLIER_B*W_Q+:2*W_Q];
+            used    = USED_B;
+          end
+          FRQ_STAGE_C: begin
+            later   = frq_coarse_quad[2*LATER_C*W_Q+:2*W_Q];
+            earlier = frq_coarse_quad[2*EARLIER_C*W_Q+:2*W_Q];
+            used    = USED_C;
+          end
+          default: begin
+            later   = frq_coarse_quad[2*LATER_A*W_Q+:2*W_Q];
+            earlier = frq_coarse_quad[2*(LATER_A-1)*W_Q+:2*W_Q];
+            used    = 1'b1;
+          end
+        endcase
+      end
 
       msl_freq_pair u_pair (
           .clk       (clk),
-          .later_re  (frq_coarse_quad[2*LATER*W_Q+:W_Q]),
-          .later_im  (frq_coarse_quad[(2*LATER+1)*W_Q+:W_Q]),
-          .earlier_re(frq_coarse_quad[2*(LATER-1)*W_Q+:W_Q]),
-          .earlier_im(frq_coarse_quad[(2*LATER-1)*W_Q+:W_Q]),
-          .enable    (1'b1),
+          .later_re  (later[0+:W_Q]),
+          .later_im  (later[W_Q+:W_Q]),
+          .earlier_re(earlier[0+:W_Q]),
+          .earlier_im(earlier[W_Q+:W_Q]),
+          .enable    (used),
           .diff_re   (frq_coarse_diff[2*pair*W_DIFF+:W_DIFF]),
           .diff_im   (frq_coarse_diff[(2*pair+1)*W_DIFF+:W_DIFF])
       );
     end
   endgenerate
 
-  msl_freq_sum u_coarse_sum (
+  msl_freq_sum #(
+      .PAIRS(COARSE_PAIRS)
+  ) u_coarse_sum (
       .clk   (clk),
       .pairs (frq_coarse_diff),
       .sum_re(frq_coarse_re),
       .sum_im(frq_coarse_im)
   );
-
-  // Sum the symbol power of the coarse lanes
-  generate
-    for (lane = 0; lane < 2 * G; lane = lane + 1) begin : g_power
-      assign frq_power_terms[lane*W_POWER_IN+:W_POWER_IN] = {
-        1'b0, frq_coarse_radius[lane*W_FRQ_R2+:W_FRQ_R2]
-      };
-    end
-  endgenerate
-
-  msl_add_tree #(
-      .N    (2 * G),
-      .W_IN (W_POWER_IN),
-      .W_OUT(W_POWER)
-  ) u_power_tree (
-      .clk  (clk),
-      .terms(frq_power_terms),
-      .total(frq_block_power)
-  );
-
-  // The block power is never negative
-  assign frq_block_power_wide = {{(W_LEVEL - W_POWER) {1'b0}}, frq_block_power};
-
-  // Sum the level over 16 valid blocks
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frq_level_acc <= {W_LEVEL{1'b0}};
-      frq_level_count <= {W_LEVEL_COUNT{1'b0}};
-      frq_level <= {W_LEVEL{1'b0}};
-    end else if (frq_tag_pipe[STAGE_POWER][TAG_VALID]) begin
-      if (&frq_level_count) begin
-        frq_level <= frq_level_acc + frq_block_power_wide;
-        frq_level_acc <= {W_LEVEL{1'b0}};
-      end else begin
-        frq_level_acc <= frq_level_acc + frq_block_power_wide;
-      end
-      frq_level_count <= frq_level_count + 1'b1;
-    end
-  end
-
-  // Scale the window edges of every format to the level
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frq_level_qam16_inner <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam16_outer <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam32_inner <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam32_low   <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam32_high  <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam64_inner <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam64_low   <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam64_high  <= {W_FRQ_EDGE{1'b0}};
-      frq_level_qam64_outer <= {W_FRQ_EDGE{1'b0}};
-    end else begin
-      frq_level_qam16_inner <= level_edge(frq_level, FRQ_QAM16_INNER_HIGH);
-      frq_level_qam16_outer <= level_edge(frq_level, FRQ_QAM16_OUTER_LOW);
-      frq_level_qam32_inner <= level_edge(frq_level, FRQ_QAM32_INNER_HIGH);
-      frq_level_qam32_low   <= level_edge(frq_level, FRQ_QAM32_MIDDLE_LOW);
-      frq_level_qam32_high  <= level_edge(frq_level, FRQ_QAM32_MIDDLE_HIGH);
-      frq_level_qam64_inner <= level_edge(frq_level, FRQ_QAM64_INNER_HIGH);
-      frq_level_qam64_low   <= level_edge(frq_level, FRQ_QAM64_MIDDLE_LOW);
-      frq_level_qam64_high  <= level_edge(frq_level, FRQ_QAM64_MIDDLE_HIGH);
-      frq_level_qam64_outer <= level_edge(frq_level, FRQ_QAM64_OUTER_LOW);
-    end
-  end
-
-  // Select the edges of the format one stage ahead of the ring windows
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frq_inner_high  <= {W_FRQ_EDGE{1'b0}};
-      frq_middle_low  <= {W_FRQ_EDGE{1'b0}};
-      frq_middle_high <= {W_FRQ_EDGE{1'b0}};
-      frq_outer_low   <= {W_FRQ_EDGE{1'b0}};
-    end else begin
-      case (frq_ring_format[2])
-        FMT_QAM16: begin
-          frq_inner_high  <= frq_level_qam16_inner;
-          frq_middle_low  <= {W_FRQ_EDGE{1'b0}};
-          frq_middle_high <= {W_FRQ_EDGE{1'b0}};
-          frq_outer_low   <= frq_level_qam16_outer;
-        end
-        FMT_QAM32: begin
-          frq_inner_high  <= frq_level_qam32_inner;
-          frq_middle_low  <= frq_level_qam32_low;
-          frq_middle_high <= frq_level_qam32_high;
-          frq_outer_low   <= {W_FRQ_EDGE{1'b0}};
-        end
-        FMT_QAM64: begin
-          frq_inner_high  <= frq_level_qam64_inner;
-          frq_middle_low  <= frq_level_qam64_low;
-          frq_middle_high <= frq_level_qam64_high;
-          frq_outer_low   <= frq_level_qam64_outer;
-        end
-        default: begin
-          frq_inner_high  <= {W_FRQ_EDGE{1'b0}};
-          frq_middle_low  <= {W_FRQ_EDGE{1'b0}};
-          frq_middle_high <= {W_FRQ_EDGE{1'b0}};
-          frq_outer_low   <= {W_FRQ_EDGE{1'b0}};
-        end
-      endcase
-    end
-  end
 
   // Tracking estimator, fourth powers of the output pilots
   generate
@@ -492,11 +407,8 @@ module msl_freq (
 
   assign frq_mode_estimating = (frq_mode == FRQ_MODE_COARSE || frq_mode == FRQ_MODE_TRACK) &&
       (frq_mode == frq_mode_prev);
-  assign frq_contribute = (frq_mode == FRQ_MODE_COARSE) ?
-      frq_tag_pipe[STAGE_COARSE][TAG_VALID] :
-      (frq_tag_pipe[STAGE_TRACK][TAG_VALID] && frq_tag_pipe[STAGE_TRACK][TAG_ALIGNED]);
-  assign frq_block_sat = (frq_mode == FRQ_MODE_COARSE) ?
-      frq_sat_pipe[STAGE_COARSE] : frq_sat_pipe[STAGE_TRACK];
+  assign frq_contribute = frq_tag_pipe[STAGE_TRACK][TAG_VALID] &&
+      (frq_mode == FRQ_MODE_COARSE || frq_tag_pipe[STAGE_TRACK][TAG_ALIGNED]);
   assign frq_block_re = (frq_mode == FRQ_MODE_COARSE) ? frq_coarse_re : frq_track_re;
   assign frq_block_im = (frq_mode == FRQ_MODE_COARSE) ? frq_coarse_im : frq_track_im;
   assign frq_block_re_wide = {{(W_ACC - W_BLOCK) {frq_block_re[W_BLOCK-1]}}, frq_block_re};
@@ -510,6 +422,7 @@ module msl_freq (
       frq_acc_im <= {W_ACC{1'b0}};
       frq_count <= {W_COUNT{1'b0}};
       frq_taint <= 1'b0;
+      frq_blank <= {W_BLANK{1'b0}};
       frq_result_valid[0] <= 1'b0;
       frq_result_mode[1:0] <= FRQ_MODE_HOLD;
       frq_result_taint[0] <= 1'b0;
@@ -520,6 +433,9 @@ module msl_freq (
         frq_acc_im <= {W_ACC{1'b0}};
         frq_count  <= {W_COUNT{1'b0}};
         frq_taint  <= 1'b0;
+        frq_blank  <= {W_BLANK{1'b0}};
+      end else if (frq_blank != {W_BLANK{1'b0}}) begin
+        frq_blank <= frq_blank - 1'b1;
       end else if (frq_contribute) begin
         if (frq_count >= frq_last_count) begin
           frq_acc_re <= {W_ACC{1'b0}};
@@ -528,12 +444,14 @@ module msl_freq (
           frq_taint <= 1'b0;
           frq_result_valid[0] <= 1'b1;
           frq_result_mode[1:0] <= frq_mode;
-          frq_result_taint[0] <= frq_taint || frq_block_sat;
+          frq_result_taint[0] <= frq_taint || frq_sat_pipe[STAGE_TRACK];
+          // Keep the blocks of the old word out of the next coarse stage
+          if (frq_mode == FRQ_MODE_COARSE) frq_blank <= BLANK_CYCLES;
         end else begin
           frq_acc_re <= frq_acc_re + frq_block_re_wide;
           frq_acc_im <= frq_acc_im + frq_block_im_wide;
           frq_count  <= frq_count + 1'b1;
-          frq_taint  <= frq_taint || frq_block_sat;
+          frq_taint  <= frq_taint || frq_sat_pipe[STAGE_TRACK];
         end
       end
     end
@@ -562,16 +480,13 @@ module msl_freq (
       (frq_dump_im[W_ACC-1:STRONG_BIT] ^ {(W_ACC - STRONG_BIT) {frq_dump_im[W_ACC-1]}});
   assign frq_dump_strong = |frq_dump_magnitude;
 
-  // A tainted COARSE window gives no result, so the word keeps its value
-  assign frq_coarse_tainted = frq_result_taint[0] && (frq_result_mode[1:0] == FRQ_MODE_COARSE);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frq_result_valid[CORDIC_DELAY:1] <= {CORDIC_DELAY{1'b0}};
       frq_result_mode[2*CORDIC_DELAY+1:2] <= {(2 * CORDIC_DELAY) {1'b0}};
       frq_result_taint[CORDIC_DELAY:1] <= {CORDIC_DELAY{1'b0}};
     end else begin
-      frq_result_valid[1] <= frq_result_valid[0] && frq_dump_strong && !frq_coarse_tainted;
+      frq_result_valid[1] <= frq_result_valid[0] && frq_dump_strong;
       frq_result_valid[CORDIC_DELAY:2] <= frq_result_valid[CORDIC_DELAY-1:1];
       frq_result_mode[2*CORDIC_DELAY+1:2] <= frq_result_mode[2*CORDIC_DELAY-1:0];
       frq_result_taint[CORDIC_DELAY:1] <= frq_result_taint[CORDIC_DELAY-1:0];
@@ -596,6 +511,7 @@ module msl_freq (
       .result_taken  (frq_result_taken),
       .result_tainted(frq_result_taint[CORDIC_DELAY]),
       .angle         (frq_angle),
+      .stage         (frq_stage),
       .word          (frq_word)
   );
 

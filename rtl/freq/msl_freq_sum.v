@@ -10,8 +10,11 @@ module msl_freq_sum (
   parameter integer PAIRS = 30;
 
   localparam integer W_DIFF = 20;
-  localparam integer W_BLOCK = 25;
+  localparam integer W_BLOCK = 26;
   localparam integer LEAVES = 32;
+  // Past 32 pairs two products share a leaf, so the tree keeps its depth
+  localparam integer PER_LEAF = (PAIRS > LEAVES) ? 2 : 1;
+  localparam integer W_LEAF = W_DIFF + PER_LEAF - 1;
 
   input wire clk;
   input wire [PAIRS*2*W_DIFF-1:0] pairs;
@@ -20,27 +23,47 @@ module msl_freq_sum (
   output [W_BLOCK-1:0] sum_im;
   wire signed [W_BLOCK-1:0] sum_im;
 
-  wire [LEAVES*W_DIFF-1:0] terms_re;
-  wire [LEAVES*W_DIFF-1:0] terms_im;
+  wire [LEAVES*PER_LEAF*2*W_DIFF-1:0] padded;
+  wire [LEAVES*W_LEAF-1:0] terms_re;
+  wire [LEAVES*W_LEAF-1:0] terms_im;
 
   genvar pair;
+  genvar leaf;
 
-  // Split the parts and pad to a fixed depth
+  // Pad to a fixed depth
   generate
-    for (pair = 0; pair < LEAVES; pair = pair + 1) begin : g_pair
+    for (pair = 0; pair < LEAVES * PER_LEAF; pair = pair + 1) begin : g_pair
       if (pair < PAIRS) begin : g_used
-        assign terms_re[pair*W_DIFF+:W_DIFF] = pairs[2*pair*W_DIFF+:W_DIFF];
-        assign terms_im[pair*W_DIFF+:W_DIFF] = pairs[(2*pair+1)*W_DIFF+:W_DIFF];
+        assign padded[2*pair*W_DIFF+:2*W_DIFF] = pairs[2*pair*W_DIFF+:2*W_DIFF];
       end else begin : g_pad
-        assign terms_re[pair*W_DIFF+:W_DIFF] = {W_DIFF{1'b0}};
-        assign terms_im[pair*W_DIFF+:W_DIFF] = {W_DIFF{1'b0}};
+        assign padded[2*pair*W_DIFF+:2*W_DIFF] = {(2 * W_DIFF) {1'b0}};
+      end
+    end
+  endgenerate
+
+  // Split the parts, adding neighbours where two share a leaf
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf
+      if (PER_LEAF == 2) begin : g_shared
+        wire signed [W_DIFF-1:0] first_re = padded[4*leaf*W_DIFF+:W_DIFF];
+        wire signed [W_DIFF-1:0] first_im = padded[(4*leaf+1)*W_DIFF+:W_DIFF];
+        wire signed [W_DIFF-1:0] second_re = padded[(4*leaf+2)*W_DIFF+:W_DIFF];
+        wire signed [W_DIFF-1:0] second_im = padded[(4*leaf+3)*W_DIFF+:W_DIFF];
+
+        assign terms_re[leaf*W_LEAF+:W_LEAF] = {first_re[W_DIFF-1], first_re} +
+            {second_re[W_DIFF-1], second_re};
+        assign terms_im[leaf*W_LEAF+:W_LEAF] = {first_im[W_DIFF-1], first_im} +
+            {second_im[W_DIFF-1], second_im};
+      end else begin : g_single
+        assign terms_re[leaf*W_LEAF+:W_LEAF] = padded[2*leaf*W_DIFF+:W_DIFF];
+        assign terms_im[leaf*W_LEAF+:W_LEAF] = padded[(2*leaf+1)*W_DIFF+:W_DIFF];
       end
     end
   endgenerate
 
   msl_add_tree #(
       .N    (LEAVES),
-      .W_IN (W_DIFF),
+      .W_IN (W_LEAF),
       .W_OUT(W_BLOCK)
   ) u_tree_re (
       .clk  (clk),
@@ -50,7 +73,7 @@ module msl_freq_sum (
 
   msl_add_tree #(
       .N    (LEAVES),
-      .W_IN (W_DIFF),
+      .W_IN (W_LEAF),
       .W_OUT(W_BLOCK)
   ) u_tree_im (
       .clk  (clk),

@@ -14,6 +14,7 @@ module msl_freq_track (
     result_taken,
     result_tainted,
     angle,
+    stage,
     word
 );
 
@@ -43,6 +44,7 @@ module msl_freq_track (
   localparam signed [W_DRIFT_WIDE-1:0] DRIFT_WIDE_MIN = -(1 <<< (W_DRIFT - 1));
   localparam signed [W_DRIFT_STEP:0] DRIFT_MAX = (1 <<< (W_DRIFT - 1)) - 1;
   localparam signed [W_DRIFT_STEP:0] DRIFT_MIN = -(1 <<< (W_DRIFT - 1));
+  localparam integer FINE_SHIFT = $clog2(P) - 5;
 
   input wire clk;
   input wire rst_n;
@@ -58,6 +60,7 @@ module msl_freq_track (
   input wire result_taken;
   input wire result_tainted;
   input wire [W_ANG-1:0] angle;
+  output reg [W_FRQ_STAGE-1:0] stage;
   output reg [W_NCO-1:0] word;
 
   // Saturate a frequency word
@@ -144,7 +147,10 @@ module msl_freq_track (
   reg signed [W_DRIFT_WIDE-1:0] drift_wide;
   wire signed [W_SUM-1:0] integral_sum;
   wire signed [W_DRIFT_STEP:0] drift_sum;
-  wire signed [W_NCO-1:0] coarse_word;
+  wire signed [W_SUM-1:0] coarse_step;
+  wire signed [W_SUM-1:0] coarse_sum;
+  wire signed [W_SUM-1:0] angle_wide;
+  wire [W_NCO-1:0] coarse_word;
 
   // Take the drift gain and the change of window length with the commit block
   always @(posedge clk or negedge rst_n) begin
@@ -162,15 +168,19 @@ module msl_freq_track (
   // Form the steps of a result
   assign residual = angle[W_ANG-1:1];
   assign pulling = pull_count < PULL_UPDATES;
-  assign loop_error = result_tainted ? {W_RES{1'b0}} : pulling ? residual : residual_clip(
-      residual, format
-  );
+  assign loop_error = (pulling && !result_tainted) ? residual : residual_clip(residual, format);
   assign residual_wide = {{(W_NCO + 2 - W_ANG) {loop_error[W_ANG-2]}}, loop_error};
   assign shift = pulling ? kp : ki;
   assign integral_step = residual_wide >>> shift;
   assign drift_error = {loop_error, {DRIFT_FRACTION{1'b0}}};
   assign drift_scaled = drift_error >>> drift_shift;
-  assign coarse_word = {{(W_NCO - W_ANG - 4) {angle[W_ANG-1]}}, angle, 4'd0};
+
+  // Step the word by the angle over the lag of the stage
+  assign angle_wide = {{(W_SUM - W_ANG) {angle[W_ANG-1]}}, angle};
+  assign coarse_step = (stage == FRQ_STAGE_A) ? angle_wide <<< 4 :
+      (stage == FRQ_STAGE_B) ? angle_wide <<< 2 : angle_wide >>> FINE_SHIFT;
+  assign coarse_sum = {{(W_SUM - W_NCO) {word[W_NCO-1]}}, word} + coarse_step;
+  assign coarse_word = word_clamp(coarse_sum);
 
   // Register the steps of a TRACK result. This keeps the clip and the shifts out of the cycle
   // of the three-input add, at the cost of one cycle of loop latency.
@@ -234,11 +244,18 @@ module msl_freq_track (
     end
   end
 
+  // Advance the coarse stage with each result and restart it outside COARSE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage <= FRQ_STAGE_A;
+    else if (mode != FRQ_MODE_COARSE) stage <= FRQ_STAGE_A;
+    else if (result_taken && stage != FRQ_STAGE_C) stage <= stage + 1'b1;
+  end
+
   // Count the pull-in updates of TRACK
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pull_count <= {W_PULL{1'b0}};
     else if (mode != FRQ_MODE_TRACK) pull_count <= {W_PULL{1'b0}};
-    else if (result_taken && pulling && !result_tainted) pull_count <= pull_count + 1'b1;
+    else if (result_taken && pulling) pull_count <= pull_count + 1'b1;
   end
 
 endmodule

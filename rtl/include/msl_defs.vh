@@ -122,6 +122,12 @@ localparam [1:0] FRQ_MODE_HOLD = 2'd0;
 localparam [1:0] FRQ_MODE_COARSE = 2'd1;
 localparam [1:0] FRQ_MODE_TRACK = 2'd2;
 
+// Stages of the coarse frequency estimate
+localparam integer W_FRQ_STAGE = 2;
+localparam [W_FRQ_STAGE-1:0] FRQ_STAGE_A = 2'd0;
+localparam [W_FRQ_STAGE-1:0] FRQ_STAGE_B = 2'd1;
+localparam [W_FRQ_STAGE-1:0] FRQ_STAGE_C = 2'd2;
+
 // Unit latencies in cycles, input register to output register
 localparam integer L_ING = 11;
 localparam integer L_TIM = 9;
