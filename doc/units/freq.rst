@@ -227,8 +227,9 @@ Pairs and block sums
 --------------------
 
 The coarse estimator (COARSE) works on the output block, in two groups of 16
-lanes of each polarization: lanes 0 to 15 and lanes P/2 to P/2 + 15. At
-P = 32 the two groups make up the whole block. The stage S of the estimator
+lanes of each polarization: lanes 0 to 15 and lanes G to G + 15, with
+G = min(P/2, 32). G is 32 in the large and small builds, and at P = 32 the
+two groups make up the whole block. The stage S of the estimator
 (A, B or C, below) chooses the pairs. Each stage has a longer lag than the
 one before, which divides the noise of the word by that lag, and its range
 still covers the error left by the stage before. The block contributes when
@@ -245,34 +246,34 @@ its TAG_VALID is set.
      - Range (units of F)
      - Word step
    * - A
-     - (k - 1, k) and (P/2 + k - 1, P/2 + k) for k = 1 to 15
+     - (k - 1, k) and (G + k - 1, G + k) for k = 1 to 15
      - 60
      - 1
      - ±2^21
      - 16ψ
    * - B
-     - (k - 4, k) and (P/2 + k - 4, P/2 + k) for k = 4 to 15
+     - (k - 4, k) and (G + k - 4, G + k) for k = 4 to 15
      - 48
      - 4
      - ±2^19
      - 4ψ
    * - C
-     - (k, P/2 + k) for k = 0 to 15
+     - (k, G + k) for k = 0 to 15
      - 32
-     - P/2
-     - ±2^22/P
-     - ψ >> (log2 P - 5)
+     - G
+     - ±2^21/G
+     - ψ >> (log2 G - 4)
 
 The angle of D is 4 times the lag times the residual offset in turns per
-symbol, so the word step of a stage is 16ψ divided by its lag. In the large
-build the range of stage C is ±32,768 units (0.12 GHz) and in the small build
-±65,536 units (0.12 GHz). The lag-1 pairs of stage A resolve residuals within
+symbol, so the word step of a stage is 16ψ divided by its lag. In both builds
+the range of stage C is ±65,536 units (0.24 GHz large and 0.12 GHz small),
+the pull-in range of the tracking estimator. The lag-1 pairs of stage A resolve residuals within
 0.125 turn per symbol.
 
 Stage A is needed for the range, but its word is the noisiest, because the
 equalizer has not settled when COARSE starts and every pair carries the noise
 of two symbols against a lag of one. The pairs of stages B and C carry the
-same noise against lags of 4 and P/2, so they divide the error of the word by
+same noise against lags of 4 and G, so they divide the error of the word by
 those lags and bring it well inside the pull-in range of the tracking
 estimator and the phase recovery.
 
