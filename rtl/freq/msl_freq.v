@@ -30,7 +30,7 @@ module msl_freq (
   localparam [W_GAIN-1:0] MAX_KC = 5'd10;
   localparam integer N_IT = 14;
   localparam integer LOG2_P = $clog2(P);
-  localparam integer HALF = P / 2;
+  localparam integer SECOND_GROUP = (P / 2 < 32) ? P / 2 : 32;
   localparam integer COARSE_PAIRS = 4 * (G - 1);
   localparam integer LONG_LAG = 4;
   localparam integer TRACK_PAIRS = 2 * SUB_BLOCKS;
@@ -229,7 +229,7 @@ module msl_freq (
   // Coarse estimator, fourth powers of two lane groups of the output block
   generate
     for (lane = 0; lane < 4 * G; lane = lane + 1) begin : g_coarse_quad
-      localparam integer SOURCE = ((lane / G) % 2) * HALF + lane % G;
+      localparam integer SOURCE = ((lane / G) % 2) * SECOND_GROUP + lane % G;
       // One lane of the bus is read
       /* verilator lint_off UNUSEDSIGNAL */
       wire [W_SYM_BUS-1:0] source_bus;

@@ -44,7 +44,8 @@ module msl_freq_track (
   localparam signed [W_DRIFT_WIDE-1:0] DRIFT_WIDE_MIN = -(1 <<< (W_DRIFT - 1));
   localparam signed [W_DRIFT_STEP:0] DRIFT_MAX = (1 <<< (W_DRIFT - 1)) - 1;
   localparam signed [W_DRIFT_STEP:0] DRIFT_MIN = -(1 <<< (W_DRIFT - 1));
-  localparam integer FINE_SHIFT = $clog2(P) - 5;
+  localparam integer SECOND_GROUP = (P / 2 < 32) ? P / 2 : 32;
+  localparam integer FINE_SHIFT = $clog2(SECOND_GROUP) - 4;
 
   input wire clk;
   input wire rst_n;
