@@ -229,8 +229,8 @@ Pairs and block sums
 The coarse estimator (COARSE) works on the output block, in two groups of 16
 lanes of each polarization: lanes 0 to 15 and lanes G to G + 15, with
 G = min(P/2, 32). G is 32 in the large and small builds, and at P = 32 the
-two groups make up the whole block. The stage S of the estimator
-(A, B or C, below) chooses the pairs. Each stage has a longer lag than the
+two groups make up the whole block. The stage S of the estimator (A, B or
+C, below) chooses the pairs. Each stage has a longer lag than the
 one before, which divides the noise of the word by that lag, and its range
 still covers the error left by the stage before. The block contributes when
 its TAG_VALID is set.
@@ -267,8 +267,8 @@ its TAG_VALID is set.
 The angle of D is 4 times the lag times the residual offset in turns per
 symbol, so the word step of a stage is 16ψ divided by its lag. In both builds
 the range of stage C is ±65,536 units (0.24 GHz large and 0.12 GHz small),
-the pull-in range of the tracking estimator. The lag-1 pairs of stage A resolve residuals within
-0.125 turn per symbol.
+the pull-in range of the tracking estimator. The lag-1 pairs of stage A
+resolve residuals within 0.125 turn per symbol.
 
 Stage A is needed for the range, but its word is the noisiest, because the
 equalizer has not settled when COARSE starts and every pair carries the noise
