@@ -10,6 +10,9 @@
 #define FRQF_WORD_UNIT (1.0 / 16777216.0)
 #define FRQF_RINGS 3
 #define FRQF_LEVEL_BLOCKS 16
+#define FRQF_GROUP 16
+#define FRQF_LAG_B 4
+#define FRQF_BASE_MAX 32
 
 /* Coarse ring windows per format in 1/32 of the measured symbol power (a zero edge is no bound,
    a negative one an unused ring), with the weight of each kept ring */
@@ -39,6 +42,7 @@ struct msl_freq_float {
   double level_acc;
   int level_count;
   int count;
+  int stage;
   double last_pilot[2][2];
   int last_ok;
 };
@@ -92,6 +96,7 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
   int p = model->geom.p;
   int subs = model->geom.sub_blocks;
   double sum_re = 0, sum_im = 0;
+  int base = p / 2 < FRQF_BASE_MAX ? p / 2 : FRQF_BASE_MAX;
   int lane, pol, j, contribute = 0;
 
   for (lane = 0; lane < p; lane++) {
@@ -121,12 +126,22 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
     }
   }
 
+  /* Coarse pairs of the stage on the derotated block: lag 1, then 4 within the lane groups at 0
+     and G, then G between the groups */
   if (mode == MSL_FRQ_MODE_COARSE) {
     for (pol = 0; pol < 2; pol++) {
-      const double *bus = pol ? y : x;
-      for (lane = 1; lane < 16; lane++)
-        frqf_pair(bus[2 * lane], bus[2 * lane + 1], bus[2 * lane - 2], bus[2 * lane - 1],
-                  model->format, model->level, &sum_re, &sum_im);
+      const double *bus = pol ? y_out : x_out;
+      int group, k, lag = model->stage == 0 ? 1 : FRQF_LAG_B;
+      if (model->stage == 2) {
+        for (k = 0; k < FRQF_GROUP; k++)
+          frqf_pair(bus[2 * (base + k)], bus[2 * (base + k) + 1], bus[2 * k], bus[2 * k + 1],
+                    model->format, model->level, &sum_re, &sum_im);
+        continue;
+      }
+      for (group = 0; group < 2; group++)
+        for (k = group * base + lag; k < group * base + FRQF_GROUP; k++)
+          frqf_pair(bus[2 * k], bus[2 * k + 1], bus[2 * (k - lag)], bus[2 * (k - lag) + 1],
+                    model->format, model->level, &sum_re, &sum_im);
     }
     contribute = valid;
   } else if (mode == MSL_FRQ_MODE_TRACK) {
@@ -155,6 +170,7 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
   }
 
   if (mode != MSL_FRQ_MODE_TRACK) model->track_updates = 0;
+  if (mode != MSL_FRQ_MODE_COARSE) model->stage = 0;
   if (mode != MSL_FRQ_MODE_COARSE && mode != MSL_FRQ_MODE_TRACK) {
     model->acc_re = 0;
     model->acc_im = 0;
@@ -169,8 +185,10 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
     } else if (model->count >= (1 << (kc < 10 ? kc : 10))) {
       double angle = atan2(model->acc_im, model->acc_re) / FRQF_TURN;
       if (mode == MSL_FRQ_MODE_COARSE) {
-        model->word = angle / 4.0;
+        int lag = model->stage == 0 ? 1 : model->stage == 1 ? FRQF_LAG_B : base;
+        model->word = fmin(fmax(model->word + angle / (4.0 * lag), -0.125), 0.125);
         model->integral = model->word;
+        if (model->stage < 2) model->stage++;
         model->drift = 0.0;
       } else {
         double residual = angle / 128.0;

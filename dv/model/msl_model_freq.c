@@ -7,7 +7,7 @@
 #include "msl_model_dpi.h"
 
 #define FRQ_LATENCY 4
-#define FRQ_COARSE_DELAY 12
+#define FRQ_COARSE_DELAY 15
 #define FRQ_TRACK_DELAY 15
 #define FRQ_CORDIC_DELAY 16
 #define FRQ_CORDIC_ITERATIONS 14
@@ -21,6 +21,13 @@
 #define FRQ_DRIFT_SHIFT_MAX 31
 #define FRQ_STRONG_BIT 10
 #define FRQ_KC_MAX 10
+#define FRQ_COARSE_GROUP 16
+#define FRQ_COARSE_BASE_MAX 32
+#define FRQ_COARSE_LAG_B 4
+#define FRQ_COARSE_BLANK 32
+
+/* Stages of the coarse estimate, by growing lag */
+enum { FRQ_STAGE_A, FRQ_STAGE_B, FRQ_STAGE_C };
 
 typedef struct {
   int64_t x;
@@ -78,6 +85,8 @@ struct msl_freq_model {
   int64_t acc_x;
   int64_t acc_y;
   int count;
+  int blank;
+  int stage;
   int kc;
   int kc_change;
   int kp;
@@ -200,6 +209,40 @@ static void add_pair(int u1, int v1, int u0, int v0, const frq_windows_t *window
   *sum_y += ((int64_t)qi1 * qr0 - (int64_t)qr1 * qi0 + (1 << 12)) >> 13;
 }
 
+/* Lane of the second coarse group, which also is the lag of the last stage */
+static int coarse_base(int p) { return p / 2 < FRQ_COARSE_BASE_MAX ? p / 2 : FRQ_COARSE_BASE_MAX; }
+
+/* Coarse block sum of one derotated block over the pairs of a stage, within the lane groups at 0
+   and G or between them */
+static void coarse_sum(const msl_freq_out_t *block, int p, int stage, const frq_windows_t *windows,
+                       int64_t *sum_x, int64_t *sum_y) {
+  int half = coarse_base(p), pol, group, k;
+  for (pol = 0; pol < 2; pol++) {
+    const int *bus = pol ? block->frq_y : block->frq_x;
+    if (stage == FRQ_STAGE_C) {
+      for (k = 0; k < FRQ_COARSE_GROUP; k++)
+        add_pair(bus[2 * (half + k)], bus[2 * (half + k) + 1], bus[2 * k], bus[2 * k + 1], windows,
+                 sum_x, sum_y);
+      continue;
+    }
+    for (group = 0; group < 2; group++) {
+      int base = group * half, lag = stage == FRQ_STAGE_A ? 1 : FRQ_COARSE_LAG_B;
+      for (k = lag; k < FRQ_COARSE_GROUP; k++)
+        add_pair(bus[2 * (base + k)], bus[2 * (base + k) + 1], bus[2 * (base + k - lag)],
+                 bus[2 * (base + k - lag) + 1], windows, sum_x, sum_y);
+    }
+  }
+}
+
+/* Word step of a coarse result, 16 psi over the lag of the stage */
+static int64_t coarse_step(int angle, int stage, int p) {
+  int shift = 0;
+  if (stage == FRQ_STAGE_A) return 16 * (int64_t)angle;
+  if (stage == FRQ_STAGE_B) return 4 * (int64_t)angle;
+  while ((1 << (shift + 4)) < coarse_base(p)) shift++;
+  return (int64_t)angle >> shift;
+}
+
 msl_freq_model_t *msl_freq_create(int p) {
   msl_freq_model_t *model = (msl_freq_model_t *)calloc(1, sizeof(*model));
   if (!model) return NULL;
@@ -266,7 +309,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   int slot_coarse, slot_track, slot_cordic, slot_level;
   frq_windows_t coarse_windows, pilot_windows;
   int64_t power;
-  int word_next, integral_next, updates_next, drift_next;
+  int word_next, integral_next, updates_next, drift_next, stage_next;
   int step_valid_next, step_next, drift_step_next;
 
   msl_freq_peek(model, in->rst_n, out);
@@ -307,14 +350,12 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   ring_windows(model->fmt, model->level, &coarse_windows);
   ring_windows(MSL_FMT_QPSK, 0, &pilot_windows);
 
-  /* Coarse block sum over lane pairs of the input, and its symbol power */
+  /* Coarse sum over the stage pairs of the derotated block, and the power of the input */
   memset(&coarse, 0, sizeof(coarse));
+  coarse_sum(&res, p, model->stage, &coarse_windows, &coarse.x, &coarse.y);
   power = 0;
   for (pol = 0; pol < 2; pol++) {
     const int *bus = pol ? in->eq_y : in->eq_x;
-    for (lane = 1; lane < 16; lane++)
-      add_pair(bus[2 * lane], bus[2 * lane + 1], bus[2 * lane - 2], bus[2 * lane - 1],
-               &coarse_windows, &coarse.x, &coarse.y);
     for (lane = 0; lane < 16; lane++)
       power += (int64_t)bus[2 * lane] * bus[2 * lane] + (int64_t)bus[2 * lane + 1] * bus[2 * lane + 1];
   }
@@ -357,6 +398,9 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     model->acc_x = 0;
     model->acc_y = 0;
     model->count = 0;
+    model->blank = 0;
+  } else if (model->blank) {
+    model->blank--;
   } else if (entering.contribute) {
     int blocks = 1 << (model->kc < 10 ? model->kc : 10);
     model->acc_x += entering.x;
@@ -370,6 +414,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
       model->acc_x = 0;
       model->acc_y = 0;
       model->count = 0;
+      if (model->mode == MSL_FRQ_MODE_COARSE) model->blank = FRQ_COARSE_BLANK;
     }
   }
 
@@ -382,6 +427,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   step_next = 0;
   drift_step_next = 0;
   updates_next = model->mode == MSL_FRQ_MODE_TRACK ? model->track_updates : 0;
+  stage_next = model->mode == MSL_FRQ_MODE_COARSE ? model->stage : FRQ_STAGE_A;
   if (model->mode == MSL_FRQ_MODE_TRACK) {
     word_next = model->word_integral;
     if (model->step_valid) {
@@ -392,9 +438,10 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   }
   if (result.valid && result.mode == model->mode) {
     if (result.mode == MSL_FRQ_MODE_COARSE) {
-      word_next = 16 * result.angle;
-      integral_next = 16 * result.angle;
+      word_next = clamp_word((int64_t)model->word + coarse_step(result.angle, model->stage, p));
+      integral_next = word_next;
       drift_next = 0;
+      if (stage_next < FRQ_STAGE_C) stage_next++;
     } else {
       int r = result.angle >> 1;
       int pulling = model->track_updates < FRQ_PULL_UPDATES;
@@ -422,6 +469,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   model->step = step_next;
   model->drift_step = drift_step_next;
   model->track_updates = updates_next;
+  model->stage = stage_next;
 
   /* Register the mode and the gains */
   model->mode_prev = model->mode;
