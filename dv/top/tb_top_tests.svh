@@ -37,6 +37,7 @@ task automatic program_receiver(input int format, input real bank_cd = 0.0,
   int coef[NFFT];
   int value;
   int timing_dwell;
+  int frq_dwell;
 
   // Identify the block
   apb_read(tb_reg("ID"), value);
@@ -77,7 +78,9 @@ task automatic program_receiver(input int format, input real bank_cd = 0.0,
   apb_write(tb_reg("SEQ_STEP1") + 4, timing_dwell | ((2 * timing_dwell) << 16));
   apb_write(tb_reg("SEQ_STEP1") + 8, 4000 | (8000 << 16));
   apb_write(tb_reg("SEQ_STEP1") + 12, 1000 | (4000 << 16));
-  apb_write(tb_reg("SEQ_STEP1") + 16, 1000 | (4000 << 16));
+  frq_dwell = 3 * (1 << (frq_kc < 10 ? frq_kc : 10)) + 200;
+  if (frq_dwell < 1000) frq_dwell = 1000;
+  apb_write(tb_reg("SEQ_STEP1") + 16, frq_dwell | ((frq_dwell + 3000) << 16));
   apb_write(tb_reg("SEQ_STEP1") + 20, 0 | ((5 * BLOCKS_PER_SF + 400) << 16));
   apb_write(tb_reg("SEQ_STEP1") + 24, 0 | (200 << 16));
   apb_write(tb_reg("SEQ_STEP1") + 28, 0 | ((4 * BLOCKS_PER_SF + 400) << 16));

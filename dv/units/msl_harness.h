@@ -108,6 +108,13 @@ static inline uint32_t msl_harness_timing_dwell(int p, const msl_harness_setting
   return p == 32 ? 1000u : 3000u;
 }
 
+/* Dwell of the frequency step, long enough for the three coarse stages of the KC in use */
+static inline uint32_t msl_harness_frequency_dwell(const msl_harness_settings_t *settings) {
+  uint32_t kc = settings->frq_kc < 10u ? settings->frq_kc : 10u;
+  uint32_t stages = 3u * (1u << kc) + 200u;
+  return settings->dwell[5] > stages ? settings->dwell[5] : stages;
+}
+
 static inline uint32_t msl_harness_timing_kp(int p, int cold_kp) {
   if (cold_kp >= 0) return (uint32_t)cold_kp;
   return p == 128 ? 1u : 2u;
@@ -145,6 +152,10 @@ static inline void msl_harness_program(const msl_harness_bus_t *bus, const msl_h
   for (k = 1; k <= 8; k++) {
     uint32_t dwell = k == 2 ? msl_harness_timing_dwell(start->p, settings) : settings->dwell[k];
     uint32_t timeout = k == 2 ? 2 * dwell : settings->timeout[k];
+    if (k == 5) {
+      dwell = msl_harness_frequency_dwell(settings);
+      if (timeout <= dwell) timeout = dwell + 1000u;
+    }
     if (k == 6 && timeout == 0) timeout = (uint32_t)(5 * blocks + 400);
     if (k == 8 && timeout == 0) timeout = (uint32_t)(4 * blocks + 400);
     bus->write(bus->bench, MSL_SEQ_STEP(k), dwell | (timeout << 16));
