@@ -652,7 +652,8 @@ module tb_freq;
       tick(0);
       eq_tag[TAG_COMMIT] = 1'b0;
       seq_frq_mode = FRQ_MODE_COARSE;
-      for (int b = 0; b < (symbol_format == FMT_QPSK ? 400 : 1600); b++) begin
+      // Run the three coarse stages, 3 windows of 2^KC blocks and their blank cycles
+      for (int b = 0; b < (symbol_format == FMT_QPSK ? 400 : 3400); b++) begin
         if (b % 100 == 0) $display("coarse block %0d, frq_est %0d", b, $signed(frq_est));
         tick(0);
       end
