@@ -524,6 +524,7 @@ typedef struct {
   int eq_x[2 * MSL_P_MAX];
   int eq_y[2 * MSL_P_MAX];
   int eq_tag;
+  int ing_sat_eq;
   uint32_t reg_stg_cfg[MSL_CFG_WORDS];
   int seq_frq_mode;
 } msl_freq_in_t;
@@ -540,6 +541,7 @@ typedef struct msl_freq_model msl_freq_model_t;
 msl_freq_model_t *msl_freq_create(int p);
 void msl_freq_destroy(msl_freq_model_t *model);
 void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_out_t *out);
+int msl_freq_loop_state(const msl_freq_model_t *model, int *values);
 void msl_freq_peek(const msl_freq_model_t *model, int rst_n, msl_freq_out_t *out);
 
 /* Shared vectoring CORDIC, angle in units of 2^-18 turn */

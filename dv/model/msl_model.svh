@@ -50,7 +50,7 @@ import "DPI-C" function void msl_equalizer_model_free(input chandle h);
 import "DPI-C" function chandle msl_freq_model_new(input int p);
 import "DPI-C" function void msl_freq_model_step(
     input chandle h, input int rst_n, input int eq_x[], input int eq_y[], input int eq_tag,
-    input bit [743:0] reg_stg_cfg, input int seq_frq_mode, output int frq_x[],
+    input int ing_sat_eq, input bit [743:0] reg_stg_cfg, input int seq_frq_mode, output int frq_x[],
     output int frq_y[], output int frq_tag, output int frq_ph[], output int frq_est);
 
 import "DPI-C" function chandle msl_cpr_model_new(input int p);
@@ -115,6 +115,9 @@ import "DPI-C" function void msl_rx_model_step(
     output int synth_freq_corr, output int m_axis_tvalid, output int m_axis_tdata[],
     output int m_axis_tuser[], output int m_axis_tlast, output int prdata, output int pready,
     output int pslverr, output int irq);
+
+// Frequency loop state of the chain after the last step
+import "DPI-C" function int msl_rx_model_freq_loop(input chandle h, output int values[]);
 
 // Unit boundary values of the chain in the cycle of the last step
 import "DPI-C" function int msl_rx_model_probe(input chandle h, input int field,

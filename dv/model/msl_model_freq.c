@@ -26,6 +26,7 @@ typedef struct {
   int64_t x;
   int64_t y;
   int contribute;
+  int saturated;
 } frq_sum_t;
 
 /* Ring windows of the coarse estimator, as multiples of 1/32 of the measured symbol power. A
@@ -59,6 +60,7 @@ typedef struct {
   int valid;
   int mode;
   int angle;
+  int tainted;
 } frq_result_t;
 
 
@@ -70,6 +72,7 @@ struct msl_freq_model {
   int word_integral;
   int drift;
   int step_valid;
+  int step_tainted;
   int step;
   int drift_step;
   int track_updates;
@@ -78,6 +81,7 @@ struct msl_freq_model {
   int64_t acc_x;
   int64_t acc_y;
   int count;
+  int tainted;
   int kc;
   int kc_change;
   int kp;
@@ -267,7 +271,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   frq_windows_t coarse_windows, pilot_windows;
   int64_t power;
   int word_next, integral_next, updates_next, drift_next;
-  int step_valid_next, step_next, drift_step_next;
+  int step_valid_next, step_next, drift_step_next, step_tainted_next;
 
   msl_freq_peek(model, in->rst_n, out);
   if (!in->rst_n) {
@@ -319,6 +323,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
       power += (int64_t)bus[2 * lane] * bus[2 * lane] + (int64_t)bus[2 * lane + 1] * bus[2 * lane + 1];
   }
   coarse.contribute = valid;
+  coarse.saturated = in->ing_sat_eq != 0;
   model->power_line[slot_level] = power;
   model->power_valid[slot_level] = valid;
 
@@ -338,6 +343,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     model->prev_out_pilot[pol][1] = bus[2 * MSL_SUB_LEN * (subs - 1) + 1];
   }
   track.contribute = valid && aligned;
+  track.saturated = in->ing_sat_eq != 0;
   model->prev_out_ok = valid && aligned;
 
   /* Accumulate the sum of the mode in force */
@@ -357,19 +363,23 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     model->acc_x = 0;
     model->acc_y = 0;
     model->count = 0;
+    model->tainted = 0;
   } else if (entering.contribute) {
     int blocks = 1 << (model->kc < 10 ? model->kc : 10);
     model->acc_x += entering.x;
     model->acc_y += entering.y;
     model->count++;
+    model->tainted |= entering.saturated;
     if (model->count >= blocks) {
       frq_result_t *slot = &model->cordic_line[slot_cordic];
       slot->valid = sum_strong(model->acc_x, model->acc_y);
       slot->mode = model->mode;
       slot->angle = msl_cordic_angle(model->acc_x, model->acc_y, FRQ_CORDIC_ITERATIONS);
+      slot->tainted = model->tainted;
       model->acc_x = 0;
       model->acc_y = 0;
       model->count = 0;
+      model->tainted = 0;
     }
   }
 
@@ -379,6 +389,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   integral_next = model->word_integral;
   drift_next = model->drift;
   step_valid_next = 0;
+  step_tainted_next = 0;
   step_next = 0;
   drift_step_next = 0;
   updates_next = model->mode == MSL_FRQ_MODE_TRACK ? model->track_updates : 0;
@@ -390,21 +401,25 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
       drift_next = clamp_drift((int64_t)model->drift + model->drift_step);
     }
   }
+  /* A window with a saturated block gives no COARSE word and a TRACK reading of zero */
   if (result.valid && result.mode == model->mode) {
     if (result.mode == MSL_FRQ_MODE_COARSE) {
-      word_next = 16 * result.angle;
-      integral_next = 16 * result.angle;
-      drift_next = 0;
+      if (!result.tainted) {
+        word_next = 16 * result.angle;
+        integral_next = 16 * result.angle;
+        drift_next = 0;
+      }
     } else {
-      int r = result.angle >> 1;
+      int r = result.tainted ? 0 : result.angle >> 1;
       int pulling = model->track_updates < FRQ_PULL_UPDATES;
       int drift_shift = 2 * model->ki + 2;
       if (drift_shift > FRQ_DRIFT_SHIFT_MAX) drift_shift = FRQ_DRIFT_SHIFT_MAX;
       if (!pulling) r = clip_residual(r, model->fmt);
       step_valid_next = 1;
+      step_tainted_next = result.tainted;
       step_next = r >> (pulling ? model->kp : model->ki);
       drift_step_next = pulling ? 0 : (int)(((int64_t)r * (1 << FRQ_DRIFT_FRACTION)) >> drift_shift);
-      if (updates_next < FRQ_PULL_UPDATES) updates_next++;
+      if (!result.tainted && updates_next < FRQ_PULL_UPDATES) updates_next++;
     }
   }
 
@@ -419,6 +434,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   model->word_integral = integral_next;
   model->drift = drift_next;
   model->step_valid = step_valid_next;
+  model->step_tainted = step_tainted_next;
   model->step = step_next;
   model->drift_step = drift_step_next;
   model->track_updates = updates_next;
@@ -446,6 +462,18 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   model->cycle++;
 }
 
+/* Loop state after the last step: mode, count of TRACK results, drift word, and whether a
+   TRACK step is pending and comes from a tainted window */
+int msl_freq_loop_state(const msl_freq_model_t *model, int *values) {
+  values[0] = model->mode;
+  values[1] = model->track_updates;
+  values[2] = model->drift;
+  values[3] = model->step_valid;
+  values[4] = model->step_tainted;
+  values[5] = model->word;
+  return 6;
+}
+
 /* DPI */
 #ifdef __cplusplus
 extern "C" {
@@ -454,7 +482,8 @@ extern "C" {
 void *msl_freq_model_new(int p) { return msl_freq_create(p); }
 
 void msl_freq_model_step(void *handle, int rst_n, const svOpenArrayHandle eq_x,
-                         const svOpenArrayHandle eq_y, int eq_tag, const svBitVecVal *reg_stg_cfg,
+                         const svOpenArrayHandle eq_y, int eq_tag, int ing_sat_eq,
+                         const svBitVecVal *reg_stg_cfg,
                          int seq_frq_mode, const svOpenArrayHandle frq_x,
                          const svOpenArrayHandle frq_y, int *frq_tag,
                          const svOpenArrayHandle frq_ph, int *frq_est) {
@@ -467,6 +496,7 @@ void msl_freq_model_step(void *handle, int rst_n, const svOpenArrayHandle eq_x,
   msl_dpi_get_ints(eq_x, in.eq_x, 2 * p);
   msl_dpi_get_ints(eq_y, in.eq_y, 2 * p);
   in.eq_tag = eq_tag;
+  in.ing_sat_eq = ing_sat_eq;
   msl_dpi_get_cfg(reg_stg_cfg, in.reg_stg_cfg);
   in.seq_frq_mode = seq_frq_mode;
   msl_freq_step(model, &in, &out);

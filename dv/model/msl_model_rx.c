@@ -5,6 +5,13 @@
 #include "msl_model.h"
 #include "msl_model_dpi.h"
 
+/* Saturation flag beside the data, from the ingest output to the frequency input */
+#define RX_SAT_RING 128
+#define RX_SAT_STRETCH 8
+#define RX_SAT_LEAD 1
+#define RX_L_TIM 9
+#define RX_L_EQ 8
+
 /* Bind the unit models weakly, so a tree in which a unit model is still
    missing links and the chain reports itself unavailable at run time. */
 #pragma weak msl_ctrl_create
@@ -33,6 +40,7 @@
 #pragma weak msl_freq_destroy
 #pragma weak msl_freq_step
 #pragma weak msl_freq_peek
+#pragma weak msl_freq_loop_state
 #pragma weak msl_cpr_create
 #pragma weak msl_cpr_destroy
 #pragma weak msl_cpr_step
@@ -54,7 +62,7 @@ static int msl_rx_units_linked(void) {
          msl_timing_step && msl_timing_peek && msl_cdc_create && msl_cdc_destroy && msl_cdc_step &&
          msl_cdc_peek && msl_equalizer_create && msl_equalizer_destroy && msl_equalizer_step &&
          msl_equalizer_peek && msl_freq_create && msl_freq_destroy && msl_freq_step &&
-         msl_freq_peek && msl_cpr_create && msl_cpr_destroy && msl_cpr_step && msl_cpr_peek &&
+         msl_freq_peek && msl_freq_loop_state && msl_cpr_create && msl_cpr_destroy && msl_cpr_step && msl_cpr_peek &&
          msl_frame_create && msl_frame_destroy && msl_frame_step && msl_frame_peek &&
          msl_demap_create && msl_demap_destroy && msl_demap_step && msl_demap_peek;
 }
@@ -84,6 +92,8 @@ struct msl_rx_model {
   msl_demap_in_t demap_in;
   msl_rx_hook_t hook;
   void *hook_context;
+  unsigned char sat_line[RX_SAT_RING];
+  long long cycle;
 };
 
 msl_rx_model_t *msl_rx_create(int p) {
@@ -149,6 +159,18 @@ static void msl_rx_call_hook(msl_rx_model_t *model, int routed) {
   model->hook(model->hook_context, routed, &ports);
 }
 
+/* Saturation flag of the block on the frequency input, any flag of the ingest output from
+   L_SAT + 6 cycles back to L_SAT - 1 cycles back */
+static int rx_sat_eq(const msl_rx_model_t *model) {
+  int latency = RX_L_TIM + 6 * model->geom.log2_nfft + 5 + RX_L_EQ;
+  int k;
+  for (k = 0; k < RX_SAT_STRETCH; k++) {
+    long long back = latency - RX_SAT_LEAD + k;
+    if (back <= model->cycle && model->sat_line[(model->cycle - back) % RX_SAT_RING]) return 1;
+  }
+  return 0;
+}
+
 void msl_rx_step(msl_rx_model_t *model, const msl_rx_in_t *in, msl_rx_out_t *out) {
   msl_rx_probe_t *now = &model->probe;
   int s = model->geom.s;
@@ -170,6 +192,10 @@ void msl_rx_step(msl_rx_model_t *model, const msl_rx_in_t *in, msl_rx_out_t *out
   msl_frame_peek(model->frame, core_rst_n, &now->frame);
   msl_demap_peek(model->demap, core_rst_n, &now->demap);
   msl_rx_call_hook(model, 0);
+
+  /* Record the saturation flag, cleared with the core group */
+  if (!core_rst_n) memset(model->sat_line, 0, sizeof(model->sat_line));
+  model->sat_line[model->cycle % RX_SAT_RING] = now->ingest.ing_sat != 0;
 
   /* Control plane */
   {
@@ -285,6 +311,7 @@ void msl_rx_step(msl_rx_model_t *model, const msl_rx_in_t *in, msl_rx_out_t *out
     memcpy(u->eq_x, now->equalizer.eq_x, sizeof(int) * 2 * p);
     memcpy(u->eq_y, now->equalizer.eq_y, sizeof(int) * 2 * p);
     u->eq_tag = now->equalizer.eq_tag;
+    u->ing_sat_eq = rx_sat_eq(model);
     memcpy(u->reg_stg_cfg, now->ctrl.reg_stg_cfg, sizeof(u->reg_stg_cfg));
     u->seq_frq_mode = now->ctrl.seq_frq_mode;
   }
@@ -345,6 +372,7 @@ void msl_rx_step(msl_rx_model_t *model, const msl_rx_in_t *in, msl_rx_out_t *out
     msl_frame_step(model->frame, &model->frame_in, &frame_out);
     msl_demap_step(model->demap, &model->demap_in, &demap_out);
   }
+  model->cycle++;
 
   /* Top-level outputs */
   out->synth_freq_corr = now->timing.tim_freq_corr;
@@ -580,6 +608,13 @@ void msl_rx_model_step(void *handle, int rst_n, int apb_rst_n, const svOpenArray
   *pready = out.pready;
   *pslverr = out.pslverr;
   *irq = out.irq;
+}
+
+int msl_rx_model_freq_loop(void *handle, const svOpenArrayHandle values) {
+  int buffer[8];
+  int count = msl_freq_loop_state(((const msl_rx_model_t *)handle)->freq, buffer);
+  msl_dpi_put_ints(values, buffer, count);
+  return count;
 }
 
 int msl_rx_model_probe(void *handle, int field, const svOpenArrayHandle values) {
