@@ -18,6 +18,18 @@ localparam int ACQ_NCO_EDGE_BLOCKS = 16;
 localparam real ACQ_RESIDUAL_PPM_LIMIT = 0.5;
 localparam real ACQ_NCO_DRIFT_LIMIT = 0.25;
 
+// Saturation burst in the frequency pull-in (+sat_burst ADC blocks, none by default). The burst
+// is placed on the end of the fourth pull-in window, so that it taints two windows, and it is
+// buried in noise so that its pilots give a strong estimate of random angle.
+localparam int ACQ_SAT_AFTER_RESULTS = 2;
+localparam int ACQ_SAT_WINDOWS_AHEAD = 2;
+localparam int ACQ_SAT_REACH = L_ING + L_TIM + L_CDC + L_EQ + 16;
+localparam real ACQ_SAT_GAIN = 4.0;
+localparam real ACQ_SAT_ESN0_DB = -10.0;
+localparam int ACQ_PULL_UPDATES = 8;
+localparam int ACQ_SAT_SETTLE = 6;
+localparam real ACQ_RESIDUAL_UNITS = 256.0;
+
 // Lane delays of the channel in samples, cancelled by the skew registers
 real    acq_skew                   [4] = '{0.0, 0.25, -0.375, 0.125};
 
@@ -26,6 +38,7 @@ real    acq_skew                   [4] = '{0.0, 0.25, -0.375, 0.125};
 int     acq_format = 0;
 int     acq_kc = 6;
 int     acq_frq_dwell = 1000;
+real    acq_esn0_db = ACQ_ESN0_DB;
 
 // Cycle watch of the reset, the stream and the timing loop
 bit     acq_watch = 1'b0;
@@ -42,6 +55,19 @@ real    acq_ted_square = 0.0;
 longint acq_ted_count = 0;
 bit     acq_nco_on = 1'b0;
 real    acq_nco_trace              [$];
+
+// Tainted TRACK results as the model takes them, and the move of the RTL word that each allows
+int     acq_sat_blocks = 0;
+longint acq_sat_first = -1;
+int     acq_sat_pull = 0;
+int     acq_sat_hold = 0;
+int     acq_sat_over = 0;
+int     acq_sat_largest = 0;
+longint acq_sat_check_at = -1;
+int     acq_sat_word = 0;
+int     acq_sat_bound = 0;
+real    acq_word_error_sum = 0.0;
+longint acq_word_error_count = 0;
 
 always @(posedge clk) begin
   int  delay;
@@ -73,9 +99,69 @@ always @(posedge clk) begin
     if (acq_nco_on) begin
       position = real'(delay) + real'(u_dut.tim_status[15:0]) / 65536.0;
       acq_nco_trace.push_back(position);
+      acq_word_error_sum += real'($signed(u_dut.frq_est)) -
+          msl_channel_get_param(channel, "cfo_hz") * 16777216.0 / (real'(P) * 480.0e6);
+      acq_word_error_count++;
     end
   end
 end
+
+// Follow every TRACK step that the model takes from a tainted window. The step is added to the
+// loop in the next cycle and the word follows one cycle later, so the RTL word is compared a
+// few cycles on, well before the next window ends.
+always @(posedge clk) begin
+  int loop_state[8];
+  int move;
+  if (acq_watch && rst_n && model != null && acq_sat_blocks > 0) begin
+    if (acq_sat_check_at >= 0 && cycle >= acq_sat_check_at) begin
+      move = int'($signed(u_dut.frq_est)) - acq_sat_word;
+      if (move < 0) move = -move;
+      if (move > acq_sat_largest) acq_sat_largest = move;
+      $display("[%0d] tainted window moved the word %0d units, bound %0d", cycle, move,
+               acq_sat_bound);
+      if (move > acq_sat_bound) acq_sat_over++;
+      acq_sat_check_at = -1;
+    end
+    void'(msl_rx_model_freq_loop(model, loop_state));
+    if (loop_state[0] == FRQ_MODE_TRACK && loop_state[3] != 0 && loop_state[4] != 0) begin
+      if (loop_state[1] < ACQ_PULL_UPDATES) acq_sat_pull++;
+      else acq_sat_hold++;
+      acq_sat_word = int'($signed(u_dut.frq_est));
+      acq_sat_bound = (loop_state[2] >>> 8) < 0 ? -(loop_state[2] >>> 8) : loop_state[2] >>> 8;
+      acq_sat_check_at = cycle + ACQ_SAT_SETTLE;
+      $display("[%0d] tainted TRACK result after %0d results, drift word %0d", cycle,
+               loop_state[1], loop_state[2]);
+    end
+  end
+end
+
+// Place the burst once the model has taken the given number of pull-in results
+task automatic acq_sat_burst();
+  int loop_state[8];
+  int window;
+  longint offset;
+  do begin
+    @(posedge clk);
+    void'(msl_rx_model_freq_loop(model, loop_state));
+  end while (!(loop_state[0] == FRQ_MODE_TRACK && loop_state[1] == ACQ_SAT_AFTER_RESULTS));
+
+  // The window that gave this result ended 16 cycles ago. Centre the flagged blocks, which run
+  // from one block before the burst to six after it, on the end of a later window.
+  window = 1 << (acq_kc < 10 ? acq_kc : 10);
+  offset = ACQ_SAT_WINDOWS_AHEAD * window - 16 - ACQ_SAT_REACH - (acq_sat_blocks + 3) / 2;
+  acq_sat_first = longint'(msl_channel_get_param(channel, "adc_block")) + offset;
+  channel_set(channel, "burst_block", real'(acq_sat_first));
+  channel_set(channel, "burst_blocks", real'(acq_sat_blocks));
+  channel_set(channel, "burst_gain", ACQ_SAT_GAIN);
+  $display("[%0d] ADC gain raised %.1f times and Es/N0 dropped to %.1f dB on blocks %0d to %0d",
+           cycle, ACQ_SAT_GAIN, ACQ_SAT_ESN0_DB, acq_sat_first,
+           acq_sat_first + acq_sat_blocks - 1);
+  while (longint'(msl_channel_get_param(channel, "adc_block")) < acq_sat_first) @(posedge clk);
+  channel_set(channel, "esn0_db", ACQ_SAT_ESN0_DB);
+  while (longint'(msl_channel_get_param(channel, "adc_block")) < acq_sat_first + acq_sat_blocks)
+    @(posedge clk);
+  channel_set(channel, "esn0_db", acq_esn0_db);
+endtask
 
 // Dispersion whose impulse response fills the whole span of the build
 function automatic real acq_span_dispersion();
@@ -237,7 +323,7 @@ task automatic run_acquire();
   int relock, limit_value, losses, relocks, probe_total;
   longint limit_symbols, acquire_symbols, relock_symbols, loss_cycle;
   longint bits, errors, unmatched, relock_bits, relock_errors, relock_unmatched;
-  real ber_lock, ber_relock, residual_ppm, nco_drift, ted_mean, ted_rms;
+  real ber_lock, ber_relock, residual_ppm, nco_drift, ted_mean, ted_rms, word_error;
   string failures[$];
   string relock_text, relock_ber_text;
 
@@ -250,6 +336,7 @@ task automatic run_acquire();
   if (acq_format < 0) finish(1'b0, {"unknown format ", format_name});
   if (!FMT_SUPPORT[acq_format]) finish(1'b0, {format_name, " is not supported by this build"});
   void'($value$plusargs("kc=%d", acq_kc));
+  void'($value$plusargs("sat_burst=%d", acq_sat_blocks));
   void'($value$plusargs("frq_dwell=%d", acq_frq_dwell));
   if (acq_kc < 0 || acq_kc > 31 || acq_frq_dwell < 1 || acq_frq_dwell > 16383)
     finish(1'b0, "+kc or +frq_dwell out of its field");
@@ -257,6 +344,7 @@ task automatic run_acquire();
   // A dense format runs where its theory BER is 1e-3, as QPSK does at the default 9.8 dB
   if (!$value$plusargs("esn0=%f", esn0_db))
     esn0_db = acq_format == 0 ? ACQ_ESN0_DB : real'($rtoi(theory_esn0(acq_format, 1.0e-3) * 10.0 + 0.5)) / 10.0;
+  acq_esn0_db = esn0_db;
   $display("[%0d] cold start in %s, KC %0d, frequency step dwell %0d cycles", cycle, format_name,
            acq_kc, acq_frq_dwell);
   if (!$value$plusargs("relock=%d", relock)) relock = 1;
@@ -269,6 +357,10 @@ task automatic run_acquire();
   acq_watch  = 1'b1;
   reset_all();
   acq_program();
+  if (acq_sat_blocks > 0)
+    fork
+      acq_sat_burst();
+    join_none
   acq_wait_stream(acq_release, limit_symbols, acquire_symbols);
   if (acquire_symbols < 0)
     finish(1'b0, $sformatf(
@@ -313,6 +405,23 @@ task automatic run_acquire();
     failures.push_back($sformatf("integral path left %.3f ppm of the clock offset", residual_ppm));
   if (nco_drift > ACQ_NCO_DRIFT_LIMIT || nco_drift < -ACQ_NCO_DRIFT_LIMIT)
     failures.push_back($sformatf("NCO moved %.3f sample in the superframes after lock", nco_drift));
+
+  // Judge the pull-in through the burst, and the word it left
+  if (acq_sat_blocks > 0) begin
+    word_error = acq_word_error_count > 0 ? acq_word_error_sum / acq_word_error_count : 1.0e9;
+    $display("[%0d] burst on ADC blocks %0d to %0d: %0d tainted results in the pull-in, %0d in hold, largest move %0d units, %0d over the bound, mean word error after lock %.1f units",
+             cycle, acq_sat_first, acq_sat_first + acq_sat_blocks - 1, acq_sat_pull,
+             acq_sat_hold, acq_sat_largest, acq_sat_over, word_error);
+    if (acq_sat_first < 0) failures.push_back("the pull-in never reached the burst");
+    else if (acq_sat_pull < 2)
+      failures.push_back($sformatf("%0d tainted results in the pull-in, two expected", acq_sat_pull));
+    if (acq_sat_over != 0)
+      failures.push_back($sformatf("%0d tainted results moved the word past abs(D >> 8), largest move %0d units",
+                                   acq_sat_over, acq_sat_largest));
+    if (word_error > ACQ_RESIDUAL_UNITS || word_error < -ACQ_RESIDUAL_UNITS)
+      failures.push_back($sformatf("mean word error %.1f units after lock, bound %.0f", word_error,
+                                   ACQ_RESIDUAL_UNITS));
+  end
 
   // Forced loss of frame: sync words and pilots stop until the frame unit gives up
   relock_symbols = -1;
