@@ -242,14 +242,18 @@ decision cells with the default 32QAM labels.
 The receiver has no error floor. On the same channel the BER keeps falling
 with Es/N0 down to 1e-5 in every format of each build.
 
-The monitor's EVM SNR of a polarization, ``MON_EVM_REF`` over
-``MON_EVM_ERR``, measures the decision-directed SNR at the phase-recovery
-output. At every Es/N0 where the BER is between 1e-4 and 1e-2 it is at most
-0.5 dB above and at most the format's penalty budget plus 0.5 dB below the
-decision-directed SNR that an ideal receiver measures on the same channel
-(exact timing, frequency, dispersion and phase, the same slicer). The 0.5 dB
-covers the spread of one interval's sums and the decision errors at the
-lowest Es/N0.
+The monitor's SNR of a polarization is the pilot-aided SNR computed from the
+``MON_PEVM_*`` sums and scaled to the payload by the format's ratio R (see
+the register specification, section "Monitor registers"). At every Es/N0
+where the BER is between 1e-4 and 1e-2, and over an interval of at least
+2,048 pilots per polarization, it is at most 0.5 dB above and at most the
+format's penalty budget plus 0.5 dB below the Es/N0 of the channel. The
+0.5 dB covers the spread of one interval's sums.
+
+The decision-directed SNR, ``MON_EVM_REF`` over ``MON_EVM_ERR``, is measured
+on lanes 0 to 15 of the phase-recovery output. It follows the SNR that an
+ideal receiver with the same slicer measures, but it reads high where
+decisions err, so the figure above applies to the pilot-aided SNR only.
 
 ADC input
 ---------

@@ -221,6 +221,16 @@ Address map
      - RO
      - 0
      - EVM sums of the last interval
+   * - 0x0E4
+     - ``MON_PEVM_NUM``
+     - RO
+     - 0
+     - Pilots per polarization in the pilot sums of the last interval
+   * - 0x0E8 to 0x0FC
+     - ``MON_PEVM_CORR_X_LO`` to ``MON_PEVM_POW_HI``
+     - RO
+     - 0
+     - Pilot sums of the last interval
    * - 0x100 to 0x124
      - ``CFG_*``
      - RW
@@ -560,8 +570,92 @@ offsets 0x0C4 (``ERR_X``), 0x0CC (``ERR_Y``), 0x0D4 (``REF_X``) and 0x0DC
 last complete interval until the next interval completes, and
 ``MON_EVM_COUNT`` counts the intervals. To read one consistent set, read
 ``MON_EVM_COUNT`` before and after the sums and repeat if it changed.
-``CNT_CLEAR`` does not clear the sums. The SNR estimate for polarization X is
-``REF_X / ERR_X``.
+``CNT_CLEAR`` does not clear the sums. The decision-directed SNR estimate
+for polarization X is ``REF_X / ERR_X``. It reads high at low Es/N0, because
+a wrong decision measures the error to the nearest point and not to the sent
+one.
+
+The pilot sums of the same interval are copied in the same cycle, so the
+``MON_EVM_COUNT`` check also covers them. The correlation sums are 48-bit
+two's complement and the power sums 48-bit unsigned. Their low words have
+their own offsets, and bits 47:32 of X and Y share one word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 12 52
+
+   * - Offset
+     - Register
+     - Bits
+     - Content
+   * - 0x0E4
+     - ``MON_PEVM_NUM``
+     - 31:0
+     - N, pilots per polarization summed
+   * - 0x0E8
+     - ``MON_PEVM_CORR_X_LO``
+     - 31:0
+     - Bits 31:0 of the X correlation sum
+   * - 0x0EC
+     - ``MON_PEVM_CORR_Y_LO``
+     - 31:0
+     - Bits 31:0 of the Y correlation sum
+   * - 0x0F0
+     - ``MON_PEVM_CORR_HI``
+     - 15:0, 31:16
+     - Bits 47:32 of the X and of the Y correlation sum
+   * - 0x0F4
+     - ``MON_PEVM_POW_X_LO``
+     - 31:0
+     - Bits 31:0 of the X power sum
+   * - 0x0F8
+     - ``MON_PEVM_POW_Y_LO``
+     - 31:0
+     - Bits 31:0 of the Y power sum
+   * - 0x0FC
+     - ``MON_PEVM_POW_HI``
+     - 15:0, 31:16
+     - Bits 47:32 of the X and of the Y power sum
+
+The pilot-aided SNR uses the known pilots and no decisions, so it stays
+unbiased at low Es/N0. With N from ``MON_PEVM_NUM``, the correlation sum C
+and the power sum W of one polarization, the pilot SNR is
+C^2 / (2NW - C^2). It estimates the pilot amplitude from the signal itself,
+so a gain error of the equalizer does not bias it. The pilot level differs
+from the mean payload energy Es in most formats, so you multiply the pilot
+SNR by the ratio R below to get the Es/N0 of the payload. The reading is
+valid when N is not zero and 2NW is larger than C^2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Format
+     - Pilot energy
+     - Es
+     - R
+   * - QPSK
+     - 2
+     - 2
+     - 1 (0 dB)
+   * - 16QAM
+     - 18
+     - 10
+     - 5/9 (-2.55 dB)
+   * - 32QAM
+     - 18
+     - 20
+     - 10/9 (+0.46 dB)
+   * - 64QAM
+     - 50
+     - 42
+     - 21/25 (-0.76 dB)
+
+Energies are in squared grid units. The spread of one reading (one standard
+deviation) is about 4.3 / sqrt(N) dB at high SNR and 5 / sqrt(N) dB at a
+pilot SNR of 8 dB, so an interval of 2,048 pilots per polarization keeps it
+near 0.1 dB. That is ``MON_INTERVAL`` = 2048 blocks at
+P = 32, 1024 in the small build and 512 in the large build.
 
 Shadow settings
 ---------------

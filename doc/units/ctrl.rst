@@ -384,6 +384,47 @@ whose copy would load at the end of a+2 is discarded as well. The new
 accumulation. ``CNT_CLEAR`` zeroes ``MON_EVM_COUNT`` but leaves the sums of
 the last complete interval.
 
+Pilot sums
+^^^^^^^^^^
+
+The pilot-aided sums run over the same intervals as the EVM sums. They add
+the frame unit's pilot terms, which reach the monitor in the same cycle as
+the EVM terms of the same block. The terms on ``frm_pevm_corr_x``,
+``frm_pevm_corr_y``, ``frm_pevm_pow_x`` and ``frm_pevm_pow_y`` in port
+cycle c are added when the EVM terms of cycle c are added and
+``frm_pevm_valid`` is high in c. In each such cycle the pilot count also
+grows by P/32, the number of pilots per polarization in a block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Sum
+     - Width
+     - Terms
+   * - ``MON_PEVM_CORR_X``, ``MON_PEVM_CORR_Y``
+     - 48, signed
+     - ``frm_pevm_corr_x``, ``frm_pevm_corr_y``, sign-extended
+   * - ``MON_PEVM_POW_X``, ``MON_PEVM_POW_Y``
+     - 48, unsigned
+     - ``frm_pevm_pow_x``, ``frm_pevm_pow_y``
+   * - ``MON_PEVM_NUM``
+     - 32, unsigned
+     - P/32 per added cycle
+
+The sums are exact and never wrap. An interval holds at most 2^24-1
+blocks, so the magnitude of a correlation sum stays below 2^36, a power
+sum below 2^45 and the count below 2^26.
+
+The five results load at the end of the same cycle as the EVM sums
+(c+2 for the last valid input in cycle c), so one value of
+``MON_EVM_COUNT`` names one consistent set of EVM and pilot sums. An
+interval in which no block carried ``frm_pevm_valid`` gives a count and
+sums of zero. A restart discards the partial pilot sums and count together
+with the EVM sums, and the pilot terms of port cycle a+1 are not added.
+``CNT_CLEAR`` leaves the pilot results of the last complete interval, and a
+reset of the core group clears them to zero.
+
 Register interface and resets
 -----------------------------
 
@@ -483,8 +524,9 @@ the reset wrapper against the cycle counts above and the C model.
        with the next step starting at the write cycle + 2. Also run at
        P = 32.
    * - ``ctrl_monitor``
-     - Counters and EVM sums against sums kept in the testbench, exact
-       48-bit interval, counter clear, interrupt.
+     - Counters, EVM sums and pilot sums against sums kept in the
+       testbench, exact 48-bit interval, negative correlation sums, blocks
+       without pilots, counter clear, interrupt.
    * - ``ctrl_reset_core``, ``ctrl_reset_bus``
      - Each reset alone in mid-traffic, with a commit pending for the bus
        reset, and an access in the first cycle after each reset.

@@ -310,6 +310,36 @@ correction, summed over the pilots of both polarizations. For a pilot with
 1 otherwise. ``frm_pilot_valid`` is asserted with every output block that
 carries ``TAG_ALIGNED``.
 
+Pilot sums
+^^^^^^^^^^
+
+For the monitor's pilot-aided SNR, the unit sums two terms over the pilots
+of every block that carries ``TAG_ALIGNED``, separately for X and Y. The
+pilot of sub-block ``j`` has the bits ``(bI, bQ)`` of the pilot table and
+the signs ``sI = (-1)^bI`` and ``sQ = (-1)^bQ``. Let ``(I, Q)`` be that
+pilot (lane ``32j``) as it arrives on ``cpr_x`` or ``cpr_y``, and
+``(I', Q')`` the same pilot after slip correction on ``frm_x`` or
+``frm_y``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port
+     - Value
+   * - ``frm_pevm_corr_x``, ``frm_pevm_corr_y``
+     - Sum over j of ``sI I' + sQ Q'``, two's complement
+   * - ``frm_pevm_pow_x``, ``frm_pevm_pow_y``
+     - Sum over j of ``I^2 + Q^2``, unsigned
+   * - ``frm_pevm_valid``
+     - ``TAG_ALIGNED`` of the block
+
+The sums are exact. The correlation uses the known pilot and no decision,
+so a pilot left in a wrong quadrant lowers the correlation and is not taken
+for a correct one. The power is taken before the correction, which leaves
+it unchanged apart from the saturated negation of -512. The terms of a block
+without ``TAG_ALIGNED`` are not specified.
+
 Alignment monitor
 ^^^^^^^^^^^^^^^^^
 
@@ -414,6 +444,18 @@ bits at P = 32, 64 and 128.
      - out
      - ``W_PERR``, 1
      - Pilot bit errors of the output block
+   * - ``frm_pevm_corr_x``, ``frm_pevm_corr_y``
+     - out
+     - ``W_PEVM_CORR`` = 14
+     - Pilot correlation of one block
+   * - ``frm_pevm_pow_x``, ``frm_pevm_pow_y``
+     - out
+     - ``W_PEVM_POW`` = 22
+     - Pilot power of one block
+   * - ``frm_pevm_valid``
+     - out
+     - 1
+     - The pilot terms belong to an aligned block
 
 Timing
 ------
@@ -424,7 +466,9 @@ leaves on ``frm_x``/``frm_y`` in cycle ``t + 5``, together with its
 sync correlator for the words ending in that block (``frm_found``, the sync
 check and therefore ``frm_locked`` and ``frm_lost``) appear in cycle
 ``t + 5``. The alignment step for a superframe appears in cycle ``t + 5`` of
-its last block.
+its last block. The pilot terms of the block appear on ``frm_pevm_*`` in
+cycle ``t + 8``, the cycle in which the carrier recovery unit drives the EVM
+sums of the same block.
 The latency includes one block of look-ahead, because the last sub-block of a
 block needs the first pilot of the next block for its vote.
 
@@ -433,6 +477,7 @@ Reset
 
 ``rst_n`` clears the search record, ``frm_locked``, the miss count, the
 correction states, the monitor totals, the correlator symbol history (all
-sign bits 0), the tag pipeline and every status output. The symbol pipeline
+sign bits 0), the tag pipeline and every status output, ``frm_pevm_valid``
+included. The symbol pipeline
 is not reset, so ``frm_x`` and ``frm_y`` carry unknown values until the first
 block after reset reaches them, and their tag is zero until then.

@@ -68,6 +68,13 @@
 #define MSL_MON_EVM_REF_X_HI      0x0D8u
 #define MSL_MON_EVM_REF_Y_LO      0x0DCu
 #define MSL_MON_EVM_REF_Y_HI      0x0E0u
+#define MSL_MON_PEVM_NUM          0x0E4u
+#define MSL_MON_PEVM_CORR_X_LO    0x0E8u
+#define MSL_MON_PEVM_CORR_Y_LO    0x0ECu
+#define MSL_MON_PEVM_CORR_HI      0x0F0u
+#define MSL_MON_PEVM_POW_X_LO     0x0F4u
+#define MSL_MON_PEVM_POW_Y_LO     0x0F8u
+#define MSL_MON_PEVM_POW_HI       0x0FCu
 
 /* Shadow settings and their staging copies */
 #define MSL_CFG_MODE              0x100u
@@ -175,6 +182,16 @@
 #define MSL_MON_INTERVAL_MASK             0x00FFFFFFu
 #define MSL_MON_EVM_HI_MASK               0x0000FFFFu
 
+/* MON_PEVM_CORR_HI and MON_PEVM_POW_HI, bits 47:32 of each sum */
+#define MSL_MON_PEVM_HI_X_SHIFT           0
+#define MSL_MON_PEVM_HI_X_MASK            0x0000FFFFu
+#define MSL_MON_PEVM_HI_Y_SHIFT           16
+#define MSL_MON_PEVM_HI_Y_MASK            0xFFFF0000u
+
+/* Payload energy over pilot energy of format f, as a fraction */
+#define MSL_PEVM_RATIO_NUM(f)             ((f) == 0u ? 1u : (f) == 1u ? 5u : (f) == 2u ? 10u : 21u)
+#define MSL_PEVM_RATIO_DEN(f)             ((f) == 0u ? 1u : (f) == 1u ? 9u : (f) == 2u ? 9u : 25u)
+
 /* FRM_STATUS */
 #define MSL_FRM_STATUS_LOCKED             (1u << 0)
 #define MSL_FRM_STATUS_OFFSET_SHIFT       8
@@ -240,6 +257,13 @@
 
 /* CFG_LABELi, word 19 holds bits 608 to 615 */
 #define MSL_CFG_LABEL_LAST_MASK           0x000000FFu
+
+/* Sign-extend bits 47:32 of a pilot correlation sum onto its low word */
+static inline int64_t msl_pevm_corr(uint32_t lo, uint32_t hi16)
+{
+    uint64_t raw = ((uint64_t)(hi16 & 0xFFFFu) << 32) | lo;
+    return (int64_t)(raw << 16) >> 16;
+}
 
 /* Write bit j of the label table into an image of the 20 label words */
 static inline void msl_label_set_bit(uint32_t *words, unsigned j, unsigned bit)
