@@ -65,6 +65,11 @@ module msl_ctrl (
     frm_align_dir,
     frm_pilot_err,
     frm_pilot_valid,
+    frm_pevm_corr_x,
+    frm_pevm_corr_y,
+    frm_pevm_pow_x,
+    frm_pevm_pow_y,
+    frm_pevm_valid,
     dmp_drop
 );
 
@@ -137,10 +142,15 @@ module msl_ctrl (
   input wire frm_align_dir;
   input wire [W_PERR-1:0] frm_pilot_err;
   input wire frm_pilot_valid;
+  input wire [W_PEVM_CORR-1:0] frm_pevm_corr_x;
+  input wire [W_PEVM_CORR-1:0] frm_pevm_corr_y;
+  input wire [W_PEVM_POW-1:0] frm_pevm_pow_x;
+  input wire [W_PEVM_POW-1:0] frm_pevm_pow_y;
+  input wire frm_pevm_valid;
   input wire dmp_drop;
 
   localparam integer STEPS = 8;
-  localparam integer MON_WORDS = 21;
+  localparam integer MON_WORDS = 28;
   localparam integer W_INTERVAL = 24;
 
   // APB request and response
@@ -376,6 +386,11 @@ module msl_ctrl (
       .cpr_evm_ref_x    (cpr_evm_ref_x),
       .cpr_evm_ref_y    (cpr_evm_ref_y),
       .cpr_evm_valid    (cpr_evm_valid),
+      .frm_pevm_corr_x  (frm_pevm_corr_x),
+      .frm_pevm_corr_y  (frm_pevm_corr_y),
+      .frm_pevm_pow_x   (frm_pevm_pow_x),
+      .frm_pevm_pow_y   (frm_pevm_pow_y),
+      .frm_pevm_valid   (frm_pevm_valid),
       .seq_evt_lock_lost(seq_evt_lock_lost),
       .seq_evt_locked   (seq_evt_locked),
       .seq_evt_align    (seq_evt_align),

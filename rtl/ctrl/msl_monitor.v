@@ -16,6 +16,11 @@ module msl_monitor (
     cpr_evm_ref_x,
     cpr_evm_ref_y,
     cpr_evm_valid,
+    frm_pevm_corr_x,
+    frm_pevm_corr_y,
+    frm_pevm_pow_x,
+    frm_pevm_pow_y,
+    frm_pevm_valid,
     seq_evt_lock_lost,
     seq_evt_locked,
     seq_evt_align,
@@ -30,7 +35,7 @@ module msl_monitor (
   `include "msl_cfg.vh"
   `include "msl_defs.vh"
 
-  localparam integer MON_WORDS = 21;
+  localparam integer MON_WORDS = 28;
   localparam integer W_INTERVAL = 24;
   localparam integer LANES = 4;
   localparam integer EVM_SUMS = 4;
@@ -48,6 +53,11 @@ module msl_monitor (
   localparam integer WORD_PILOT_CNT = 11;
   localparam integer WORD_EVM_COUNT = 12;
   localparam integer WORD_EVM = 13;
+  localparam integer WORD_PEVM_NUM = 21;
+  localparam integer WORD_PEVM_CORR = 22;
+  localparam integer WORD_PEVM_POW = 25;
+  localparam integer PEVM_SUMS = 4;
+  localparam [31:0] PILOTS_PER_BLOCK = SUB_BLOCKS;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +74,11 @@ module msl_monitor (
   input wire [W_EVM-1:0] cpr_evm_ref_x;
   input wire [W_EVM-1:0] cpr_evm_ref_y;
   input wire cpr_evm_valid;
+  input wire [W_PEVM_CORR-1:0] frm_pevm_corr_x;
+  input wire [W_PEVM_CORR-1:0] frm_pevm_corr_y;
+  input wire [W_PEVM_POW-1:0] frm_pevm_pow_x;
+  input wire [W_PEVM_POW-1:0] frm_pevm_pow_y;
+  input wire frm_pevm_valid;
   input wire seq_evt_lock_lost;
   input wire seq_evt_locked;
   input wire seq_evt_align;
@@ -81,6 +96,10 @@ module msl_monitor (
   reg pilot_valid_s1;
   reg [EVM_SUMS*W_EVM-1:0] evm_s1;
   reg evm_valid_s1;
+  reg [PEVM_SUMS*32-1:0] pevm_s1;
+  reg pevm_valid_s1;
+  reg [31:0] pevm_num_q;
+  reg [31:0] pevm_num_result;
   reg [W_INTERVAL-1:0] interval_cnt_q;
   reg fresh_q;
   reg capture_q;
@@ -96,6 +115,8 @@ module msl_monitor (
       pilot_valid_s1 <= 1'b0;
       evm_s1 <= {EVM_SUMS * W_EVM{1'b0}};
       evm_valid_s1 <= 1'b0;
+      pevm_s1 <= {PEVM_SUMS * 32{1'b0}};
+      pevm_valid_s1 <= 1'b0;
     end else begin
       sat_s1 <= ing_sat;
       drop_s1 <= dmp_drop;
@@ -104,6 +125,17 @@ module msl_monitor (
       pilot_valid_s1 <= frm_pilot_valid;
       evm_s1 <= {cpr_evm_ref_y, cpr_evm_ref_x, cpr_evm_err_y, cpr_evm_err_x};
       evm_valid_s1 <= cpr_evm_valid;
+      pevm_s1 <= {
+        {(32 - W_PEVM_POW) {1'b0}},
+        frm_pevm_pow_y,
+        {(32 - W_PEVM_POW) {1'b0}},
+        frm_pevm_pow_x,
+        {(32 - W_PEVM_CORR) {frm_pevm_corr_y[W_PEVM_CORR-1]}},
+        frm_pevm_corr_y,
+        {(32 - W_PEVM_CORR) {frm_pevm_corr_x[W_PEVM_CORR-1]}},
+        frm_pevm_corr_x
+      };
+      pevm_valid_s1 <= frm_pevm_valid;
     end
   end
 
@@ -246,6 +278,45 @@ module msl_monitor (
       assign mon_rd_bus[(WORD_EVM+2*sum+1)*32+:32] = {16'd0, result[W_SUM-1:32]};
     end
   endgenerate
+
+  // Pilot sums over the same interval, X then Y for each
+  wire pevm_add = evm_add & pevm_valid_s1;
+  wire [PEVM_SUMS*48-1:0] pevm_result;
+
+  generate
+    for (sum = 0; sum < PEVM_SUMS; sum = sum + 1) begin : g_pevm
+      msl_mon_accum #(
+          .SIGNED((sum < 2) ? 1 : 0)
+      ) u_accum (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .fresh  (fresh),
+          .add_en (pevm_add),
+          .value  (pevm_s1[sum*32+:32]),
+          .capture(capture),
+          .result (pevm_result[sum*48+:48])
+      );
+    end
+  endgenerate
+
+  // Count the pilots of each polarization
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pevm_num_q <= 32'd0;
+      pevm_num_result <= 32'd0;
+    end else begin
+      pevm_num_q <= (fresh ? 32'd0 : pevm_num_q) + (pevm_add ? PILOTS_PER_BLOCK : 32'd0);
+      if (capture) pevm_num_result <= pevm_num_q;
+    end
+  end
+
+  assign mon_rd_bus[WORD_PEVM_NUM*32+:32] = pevm_num_result;
+  assign mon_rd_bus[WORD_PEVM_CORR*32+:32] = pevm_result[0*48+:32];
+  assign mon_rd_bus[(WORD_PEVM_CORR+1)*32+:32] = pevm_result[1*48+:32];
+  assign mon_rd_bus[(WORD_PEVM_CORR+2)*32+:32] = {pevm_result[1*48+32+:16], pevm_result[0*48+32+:16]};
+  assign mon_rd_bus[WORD_PEVM_POW*32+:32] = pevm_result[2*48+:32];
+  assign mon_rd_bus[(WORD_PEVM_POW+1)*32+:32] = pevm_result[3*48+:32];
+  assign mon_rd_bus[(WORD_PEVM_POW+2)*32+:32] = {pevm_result[3*48+32+:16], pevm_result[2*48+32+:16]};
 
   assign mon_evt_slip = |slip_count_s1;
   assign mon_evt_evm  = capture;

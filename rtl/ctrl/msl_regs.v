@@ -82,7 +82,7 @@ module msl_regs (
   `include "msl_defs.vh"
 
   localparam integer STEPS = 8;
-  localparam integer MON_WORDS = 21;
+  localparam integer MON_WORDS = 28;
   localparam integer IRQ_BITS = 12;
   localparam integer W_INTERVAL = 24;
   localparam integer W_STEP = 4;
@@ -116,7 +116,7 @@ module msl_regs (
   localparam [W_WORD-1:0] A_CFG = 10'h040;
   localparam [W_WORD-1:0] A_STG = 10'h080;
   localparam [W_WORD-1:0] A_STEP_END = 10'h018;
-  localparam [W_WORD-1:0] A_MON_END = 10'h039;
+  localparam [W_WORD-1:0] A_MON_END = 10'h040;
   localparam [W_WORD-1:0] A_CFG_END = 10'h064;
   localparam [W_WORD-1:0] A_STG_END = 10'h0A4;
   localparam integer LABEL_WORDS = 20;

@@ -21,7 +21,12 @@ module msl_frame (
     frm_align_step,
     frm_align_dir,
     frm_pilot_err,
-    frm_pilot_valid
+    frm_pilot_valid,
+    frm_pevm_corr_x,
+    frm_pevm_corr_y,
+    frm_pevm_pow_x,
+    frm_pevm_pow_y,
+    frm_pevm_valid
 );
 
   `include "msl_cfg.vh"
@@ -48,6 +53,11 @@ module msl_frame (
   output reg frm_align_dir;
   output reg [W_PERR-1:0] frm_pilot_err;
   output reg frm_pilot_valid;
+  output wire [W_PEVM_CORR-1:0] frm_pevm_corr_x;
+  output wire [W_PEVM_CORR-1:0] frm_pevm_corr_y;
+  output wire [W_PEVM_POW-1:0] frm_pevm_pow_x;
+  output wire [W_PEVM_POW-1:0] frm_pevm_pow_y;
+  output wire frm_pevm_valid;
 
   localparam integer WORD_BITS = 2 * SYNC_LEN;
   localparam integer HIST_SYMS = SYNC_LEN - 1;
@@ -654,5 +664,78 @@ module msl_frame (
       frm_pilot_valid <= aligned_s4;
     end
   end
+
+  // Carry the pilot signs to the output block
+  reg [2*SUB_BLOCKS-1:0] ref_x_s2;
+  reg [2*SUB_BLOCKS-1:0] ref_y_s2;
+  reg [2*SUB_BLOCKS-1:0] ref_x_s3;
+  reg [2*SUB_BLOCKS-1:0] ref_y_s3;
+  reg [2*SUB_BLOCKS-1:0] ref_x_s4;
+  reg [2*SUB_BLOCKS-1:0] ref_y_s4;
+  reg [2*SUB_BLOCKS-1:0] ref_x_s5;
+  reg [2*SUB_BLOCKS-1:0] ref_y_s5;
+
+  always @(posedge clk) begin
+    ref_x_s2 <= ref_x_s1;
+    ref_y_s2 <= ref_y_s1;
+    ref_x_s3 <= ref_x_s2;
+    ref_y_s3 <= ref_y_s2;
+    ref_x_s4 <= ref_x_s3;
+    ref_y_s4 <= ref_y_s3;
+    ref_x_s5 <= ref_x_s4;
+    ref_y_s5 <= ref_y_s4;
+  end
+
+  // Pilot lanes before and after correction
+  wire [SUB_BLOCKS*2*W_SYM-1:0] pilot_raw_x;
+  wire [SUB_BLOCKS*2*W_SYM-1:0] pilot_raw_y;
+  wire [SUB_BLOCKS*2*W_SYM-1:0] pilot_fixed_x;
+  wire [SUB_BLOCKS*2*W_SYM-1:0] pilot_fixed_y;
+  reg pevm_valid_s6;
+  reg pevm_valid_s7;
+  reg pevm_valid_s8;
+
+  genvar sub_pilot;
+  generate
+    for (sub_pilot = 0; sub_pilot < SUB_BLOCKS; sub_pilot = sub_pilot + 1) begin : g_pilot
+      assign pilot_raw_x[2*sub_pilot*W_SYM+:2*W_SYM] = x_s4[2*SUB_LEN*sub_pilot*W_SYM+:2*W_SYM];
+      assign pilot_raw_y[2*sub_pilot*W_SYM+:2*W_SYM] = y_s4[2*SUB_LEN*sub_pilot*W_SYM+:2*W_SYM];
+      assign pilot_fixed_x[2*sub_pilot*W_SYM+:2*W_SYM] = frm_x[2*SUB_LEN*sub_pilot*W_SYM+:2*W_SYM];
+      assign pilot_fixed_y[2*sub_pilot*W_SYM+:2*W_SYM] = frm_y[2*SUB_LEN*sub_pilot*W_SYM+:2*W_SYM];
+    end
+  endgenerate
+
+  // Pilot sums for the monitor
+  msl_frame_pevm u_pevm_x (
+      .clk          (clk),
+      .frm_raw      (pilot_raw_x),
+      .frm_fixed    (pilot_fixed_x),
+      .frm_ref      (ref_x_s5),
+      .frm_pevm_corr(frm_pevm_corr_x),
+      .frm_pevm_pow (frm_pevm_pow_x)
+  );
+
+  msl_frame_pevm u_pevm_y (
+      .clk          (clk),
+      .frm_raw      (pilot_raw_y),
+      .frm_fixed    (pilot_fixed_y),
+      .frm_ref      (ref_y_s5),
+      .frm_pevm_corr(frm_pevm_corr_y),
+      .frm_pevm_pow (frm_pevm_pow_y)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pevm_valid_s6 <= 1'b0;
+      pevm_valid_s7 <= 1'b0;
+      pevm_valid_s8 <= 1'b0;
+    end else begin
+      pevm_valid_s6 <= frm_pilot_valid;
+      pevm_valid_s7 <= pevm_valid_s6;
+      pevm_valid_s8 <= pevm_valid_s7;
+    end
+  end
+
+  assign frm_pevm_valid = pevm_valid_s8;
 
 endmodule

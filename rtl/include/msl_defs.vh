@@ -24,6 +24,8 @@ localparam integer W_TAP = 16;
 localparam integer W_TED = 24;
 localparam integer W_FCORR = 24;
 localparam integer W_EVM = 32;
+localparam integer W_PEVM_CORR = 14;
+localparam integer W_PEVM_POW = 22;
 localparam integer W_LLR = 4;
 
 // Packed bus widths

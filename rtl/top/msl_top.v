@@ -285,6 +285,11 @@ module msl_top (
   wire                 frm_align_dir;
   wire [   W_PERR-1:0] frm_pilot_err;
   wire                 frm_pilot_valid;
+  wire [W_PEVM_CORR-1:0] frm_pevm_corr_x;
+  wire [W_PEVM_CORR-1:0] frm_pevm_corr_y;
+  wire [ W_PEVM_POW-1:0] frm_pevm_pow_x;
+  wire [ W_PEVM_POW-1:0] frm_pevm_pow_y;
+  wire                 frm_pevm_valid;
 
   msl_frame u_frame (
       .clk            (clk),
@@ -307,7 +312,12 @@ module msl_top (
       .frm_align_step (frm_align_step),
       .frm_align_dir  (frm_align_dir),
       .frm_pilot_err  (frm_pilot_err),
-      .frm_pilot_valid(frm_pilot_valid)
+      .frm_pilot_valid(frm_pilot_valid),
+      .frm_pevm_corr_x(frm_pevm_corr_x),
+      .frm_pevm_corr_y(frm_pevm_corr_y),
+      .frm_pevm_pow_x (frm_pevm_pow_x),
+      .frm_pevm_pow_y (frm_pevm_pow_y),
+      .frm_pevm_valid (frm_pevm_valid)
   );
 
   // Soft demapper and AXI4-Stream output
@@ -395,6 +405,11 @@ module msl_top (
       .frm_align_dir   (frm_align_dir),
       .frm_pilot_err   (frm_pilot_err),
       .frm_pilot_valid (frm_pilot_valid),
+      .frm_pevm_corr_x (frm_pevm_corr_x),
+      .frm_pevm_corr_y (frm_pevm_corr_y),
+      .frm_pevm_pow_x  (frm_pevm_pow_x),
+      .frm_pevm_pow_y  (frm_pevm_pow_y),
+      .frm_pevm_valid  (frm_pevm_valid),
       .dmp_drop        (dmp_drop)
   );
 
