@@ -213,6 +213,16 @@ module msl_top (
       .eq_tag         (eq_tag)
   );
 
+  // Saturation flags aligned with the frequency input
+  wire ing_sat_eq;
+
+  msl_freq_sat u_freq_sat (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .ing_sat   (ing_sat),
+      .ing_sat_eq(ing_sat_eq)
+  );
+
   // Frequency offset
   wire [W_SYM_BUS-1:0] frq_x;
   wire [W_SYM_BUS-1:0] frq_y;
@@ -226,6 +236,7 @@ module msl_top (
       .eq_x        (eq_x),
       .eq_y        (eq_y),
       .eq_tag      (eq_tag),
+      .ing_sat_eq  (ing_sat_eq),
       .reg_stg_cfg (reg_stg_cfg),
       .seq_frq_mode(seq_frq_mode),
       .frq_x       (frq_x),
@@ -285,6 +296,11 @@ module msl_top (
   wire                 frm_align_dir;
   wire [   W_PERR-1:0] frm_pilot_err;
   wire                 frm_pilot_valid;
+  wire [W_PEVM_CORR-1:0] frm_pevm_corr_x;
+  wire [W_PEVM_CORR-1:0] frm_pevm_corr_y;
+  wire [ W_PEVM_POW-1:0] frm_pevm_pow_x;
+  wire [ W_PEVM_POW-1:0] frm_pevm_pow_y;
+  wire                 frm_pevm_valid;
 
   msl_frame u_frame (
       .clk            (clk),
@@ -307,7 +323,12 @@ module msl_top (
       .frm_align_step (frm_align_step),
       .frm_align_dir  (frm_align_dir),
       .frm_pilot_err  (frm_pilot_err),
-      .frm_pilot_valid(frm_pilot_valid)
+      .frm_pilot_valid(frm_pilot_valid),
+      .frm_pevm_corr_x(frm_pevm_corr_x),
+      .frm_pevm_corr_y(frm_pevm_corr_y),
+      .frm_pevm_pow_x (frm_pevm_pow_x),
+      .frm_pevm_pow_y (frm_pevm_pow_y),
+      .frm_pevm_valid (frm_pevm_valid)
   );
 
   // Soft demapper and AXI4-Stream output
@@ -395,6 +416,11 @@ module msl_top (
       .frm_align_dir   (frm_align_dir),
       .frm_pilot_err   (frm_pilot_err),
       .frm_pilot_valid (frm_pilot_valid),
+      .frm_pevm_corr_x (frm_pevm_corr_x),
+      .frm_pevm_corr_y (frm_pevm_corr_y),
+      .frm_pevm_pow_x  (frm_pevm_pow_x),
+      .frm_pevm_pow_y  (frm_pevm_pow_y),
+      .frm_pevm_valid  (frm_pevm_valid),
       .dmp_drop        (dmp_drop)
   );
 
