@@ -23,6 +23,8 @@ extern "C" {
 #define MSL_W_TED 24
 #define MSL_W_FCORR 24
 #define MSL_W_EVM 32
+#define MSL_W_PEVM_CORR 14
+#define MSL_W_PEVM_POW 22
 #define MSL_W_LLR 4
 #define MSL_W_TPH 16
 #define MSL_W_SF 32
@@ -619,6 +621,11 @@ typedef struct {
   int frm_align_dir;
   int frm_pilot_err;
   int frm_pilot_valid;
+  int frm_pevm_corr_x;
+  int frm_pevm_corr_y;
+  uint32_t frm_pevm_pow_x;
+  uint32_t frm_pevm_pow_y;
+  int frm_pevm_valid;
 } msl_frame_out_t;
 
 typedef struct msl_frame_model msl_frame_model_t;
@@ -704,6 +711,11 @@ typedef struct {
   int frm_align_dir;
   int frm_pilot_err;
   int frm_pilot_valid;
+  int frm_pevm_corr_x;
+  int frm_pevm_corr_y;
+  uint32_t frm_pevm_pow_x;
+  uint32_t frm_pevm_pow_y;
+  int frm_pevm_valid;
   int dmp_drop;
 } msl_ctrl_in_t;
 

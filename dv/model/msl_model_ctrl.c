@@ -172,6 +172,16 @@ struct msl_ctrl_model {
   uint32_t evm_in_interval;
   int cnt_clear;
   int evm_restart;
+
+  /* Pilot sums: X and Y correlation, then X and Y power, and the pilot count */
+  int64_t mon_pevm[4];
+  int mon_pevm_valid;
+  int64_t pevm_acc[4];
+  int64_t pevm_done[4];
+  int64_t pevm_reg[4];
+  uint32_t pevm_num_acc;
+  uint32_t pevm_num_done;
+  uint32_t pevm_num_reg;
 };
 
 static int ctrl_latency_cdc(int p) { return p == 128 ? 59 : p == 64 ? 53 : 47; }
@@ -278,6 +288,14 @@ static void core_reset(msl_ctrl_model_t *model) {
   model->evm_in_interval = 0;
   model->cnt_clear = 0;
   model->evm_restart = 0;
+  memset(model->mon_pevm, 0, sizeof(model->mon_pevm));
+  model->mon_pevm_valid = 0;
+  memset(model->pevm_acc, 0, sizeof(model->pevm_acc));
+  memset(model->pevm_done, 0, sizeof(model->pevm_done));
+  memset(model->pevm_reg, 0, sizeof(model->pevm_reg));
+  model->pevm_num_acc = 0;
+  model->pevm_num_done = 0;
+  model->pevm_num_reg = 0;
 }
 
 /* Commit phase, counted in cycles from the stage event */
@@ -429,7 +447,7 @@ static uint32_t strobe_merge(uint32_t old_value, uint32_t new_value, int strb) {
 static int is_mapped(int offset) {
   if (offset & 3) return 0;
   if (offset <= 0x024) return 1;
-  if (offset >= 0x040 && offset <= 0x0E0) return 1;
+  if (offset >= 0x040 && offset <= 0x0FC) return 1;
   if (is_cfg_offset(offset)) return 1;
   if (offset >= 0x200 && is_cfg_offset(offset - 0x100)) return 1;
   return 0;
@@ -439,7 +457,7 @@ static int is_read_only(int offset) {
   if (offset == 0x000 || offset == 0x004 || offset == 0x010 || offset == 0x01C ||
       offset == 0x020 || offset == 0x024 || offset == 0x078)
     return 1;
-  if (offset >= 0x080 && offset <= 0x0E0) return 1;
+  if (offset >= 0x080 && offset <= 0x0FC) return 1;
   if (offset >= 0x200) return 1;
   return 0;
 }
@@ -481,6 +499,14 @@ static uint32_t read_register(const msl_ctrl_model_t *model, const msl_ctrl_in_t
     int high = ((offset - 0x0C4) / 4) & 1;
     uint64_t sum = model->evm_reg[index];
     return high ? (uint32_t)((sum >> 32) & 0xffff) : (uint32_t)sum;
+  }
+  if (offset >= 0x0E8 && offset <= 0x0FC) {
+    int first = offset >= 0x0F4 ? 2 : 0;
+    int word = ((offset - 0x0E8) / 4) % 3;
+    uint64_t x = (uint64_t)model->pevm_reg[first], y = (uint64_t)model->pevm_reg[first + 1];
+    if (word == 0) return (uint32_t)x;
+    if (word == 1) return (uint32_t)y;
+    return (uint32_t)((x >> 32) & 0xffff) | ((uint32_t)((y >> 32) & 0xffff) << 16);
   }
   if (is_cfg_offset(offset)) return cfg_register(model->shadow, offset);
   if (offset >= 0x200) return cfg_register(model->staging, offset - 0x100);
@@ -550,6 +576,8 @@ static uint32_t read_register(const msl_ctrl_model_t *model, const msl_ctrl_in_t
       return model->counters[MON_PILOT_CNT];
     case 0x0C0:
       return model->counters[MON_EVM_COUNT];
+    case 0x0E4:
+      return model->pevm_num_reg;
     default:
       return 0;
   }
@@ -995,6 +1023,8 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
     /* Publish the interval completed last cycle */
     if (model->evm_capture && !restart) {
       memcpy(model->evm_reg, model->evm_done, sizeof(model->evm_reg));
+      memcpy(model->pevm_reg, model->pevm_done, sizeof(model->pevm_reg));
+      model->pevm_num_reg = model->pevm_num_done;
       c[MON_EVM_COUNT] = sat_add32(c[MON_EVM_COUNT], 1);
       irq_set |= 1u << IRQ_EVM_READY;
     }
@@ -1004,13 +1034,25 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
     if (restart) {
       memset(model->evm_acc, 0, sizeof(model->evm_acc));
       model->evm_in_interval = 0;
+      memset(model->pevm_acc, 0, sizeof(model->pevm_acc));
+      model->pevm_num_acc = 0;
     } else if (interval != 0 && model->mon_evm_valid) {
       for (k = 0; k < 4; k++) model->evm_acc[k] = sat_add48(model->evm_acc[k], model->mon_evm[k]);
       model->evm_in_interval++;
+
+      /* Pilot sums ride on the EVM terms of the same cycle */
+      if (model->mon_pevm_valid) {
+        for (k = 0; k < 4; k++) model->pevm_acc[k] += model->mon_pevm[k];
+        model->pevm_num_acc += (uint32_t)model->geom.sub_blocks;
+      }
       if (model->evm_in_interval >= interval) {
         memcpy(model->evm_done, model->evm_acc, sizeof(model->evm_done));
         memset(model->evm_acc, 0, sizeof(model->evm_acc));
         model->evm_in_interval = 0;
+        memcpy(model->pevm_done, model->pevm_acc, sizeof(model->pevm_done));
+        memset(model->pevm_acc, 0, sizeof(model->pevm_acc));
+        model->pevm_num_done = model->pevm_num_acc;
+        model->pevm_num_acc = 0;
         model->evm_capture = 1;
       }
     }
@@ -1031,6 +1073,11 @@ void msl_ctrl_step(msl_ctrl_model_t *model, const msl_ctrl_in_t *in, msl_ctrl_ou
   model->mon_evm[2] = in->cpr_evm_ref_x;
   model->mon_evm[3] = in->cpr_evm_ref_y;
   model->mon_evm_valid = in->cpr_evm_valid & 1;
+  model->mon_pevm[0] = msl_wrap(in->frm_pevm_corr_x, MSL_W_PEVM_CORR);
+  model->mon_pevm[1] = msl_wrap(in->frm_pevm_corr_y, MSL_W_PEVM_CORR);
+  model->mon_pevm[2] = in->frm_pevm_pow_x & ((1u << MSL_W_PEVM_POW) - 1u);
+  model->mon_pevm[3] = in->frm_pevm_pow_y & ((1u << MSL_W_PEVM_POW) - 1u);
+  model->mon_pevm_valid = in->frm_pevm_valid & 1;
 
   /* Interrupt status, set wins over clear, sequencer events one cycle late */
   if (writable && !model->prev_writable) irq_set |= 1u << IRQ_CD_WRITABLE;
@@ -1084,6 +1131,7 @@ void msl_ctrl_model_step(
   msl_ctrl_out_t out;
   int k;
 
+  memset(&in, 0, sizeof(in));
   in.core_rst_n = core_rst_n;
   in.core_iso = core_iso;
   in.bus_rst_n = bus_rst_n;

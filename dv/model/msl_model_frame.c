@@ -7,6 +7,7 @@
 
 #define FRM_LATENCY 5
 #define FRM_QUEUE (FRM_LATENCY - 2)
+#define FRM_PEVM_LAG 3
 #define FRM_PILOTS (MSL_SF_LEN / MSL_SUB_LEN)
 #define FRM_MATCH_MIN 112
 
@@ -17,6 +18,12 @@ typedef struct {
   int search;
   int loss_n;
 } frm_block_t;
+
+typedef struct {
+  int corr[2];
+  uint32_t pow[2];
+  int valid;
+} frm_pevm_t;
 
 struct msl_frame_model {
   msl_geom_t geom;
@@ -52,6 +59,10 @@ struct msl_frame_model {
   msl_frame_out_t queue[FRM_QUEUE];
   int queue_pos;
   msl_frame_out_t out;
+
+  /* Pilot terms, which leave three cycles after the block */
+  frm_pevm_t pevm_line[FRM_PEVM_LAG];
+  int pevm_pos;
 };
 
 /* Sequence bits of one polarization from the 15-bit LFSR */
@@ -158,6 +169,8 @@ static void frame_reset(msl_frame_model_t *model) {
   memset(model->queue, 0, sizeof(model->queue));
   model->queue_pos = 0;
   memset(&model->out, 0, sizeof(model->out));
+  memset(model->pevm_line, 0, sizeof(model->pevm_line));
+  model->pevm_pos = 0;
 }
 
 void msl_frame_peek(const msl_frame_model_t *model, int rst_n, msl_frame_out_t *out) {
@@ -347,6 +360,24 @@ static void frame_decide(msl_frame_model_t *model, const frm_block_t *next,
         for (lane = MSL_SUB_LEN * j; lane < MSL_SUB_LEN * (j + 1); lane++)
           rotate_back(&bus[2 * lane], &bus[2 * lane + 1], c);
 
+        /* Correlate the corrected pilot with the known one, and take its power before */
+        {
+          const int *bits = model->pilot_bits[pol][(bidx * subs + j) % FRM_PILOTS];
+          const int *raw = pol ? cur->y : cur->x;
+          int lane0 = MSL_SUB_LEN * j;
+          int term = (bits[0] ? -bus[2 * lane0] : bus[2 * lane0]) +
+                     (bits[1] ? -bus[2 * lane0 + 1] : bus[2 * lane0 + 1]);
+          uint32_t power = (uint32_t)(raw[2 * lane0] * raw[2 * lane0] +
+                                      raw[2 * lane0 + 1] * raw[2 * lane0 + 1]);
+          if (pol) {
+            res->frm_pevm_corr_y += term;
+            res->frm_pevm_pow_y += power;
+          } else {
+            res->frm_pevm_corr_x += term;
+            res->frm_pevm_pow_x += power;
+          }
+        }
+
         d = (a_k - c + 4) & 3;
         errors += (d == 0) ? 0 : (d == 2) ? 2 : 1;
       }
@@ -354,6 +385,7 @@ static void frame_decide(msl_frame_model_t *model, const frm_block_t *next,
     res->frm_slip_count = locked_before ? corrections : 0;
     res->frm_pilot_err = errors;
     res->frm_pilot_valid = 1;
+    res->frm_pevm_valid = 1;
   }
 
   /* Alignment monitor over the pilots of one superframe */
@@ -441,6 +473,23 @@ void msl_frame_step(msl_frame_model_t *model, const msl_frame_in_t *in, msl_fram
   model->out = model->queue[model->queue_pos];
   model->queue[model->queue_pos] = res;
   model->queue_pos = (model->queue_pos + 1) % FRM_QUEUE;
+
+  /* Delay the pilot terms of the block leaving now */
+  {
+    frm_pevm_t leaving, *slot = &model->pevm_line[model->pevm_pos];
+    leaving.corr[0] = model->out.frm_pevm_corr_x;
+    leaving.corr[1] = model->out.frm_pevm_corr_y;
+    leaving.pow[0] = model->out.frm_pevm_pow_x;
+    leaving.pow[1] = model->out.frm_pevm_pow_y;
+    leaving.valid = model->out.frm_pevm_valid;
+    model->out.frm_pevm_corr_x = slot->corr[0];
+    model->out.frm_pevm_corr_y = slot->corr[1];
+    model->out.frm_pevm_pow_x = slot->pow[0];
+    model->out.frm_pevm_pow_y = slot->pow[1];
+    model->out.frm_pevm_valid = slot->valid;
+    *slot = leaving;
+    model->pevm_pos = (model->pevm_pos + 1) % FRM_PEVM_LAG;
+  }
 }
 
 /* DPI */

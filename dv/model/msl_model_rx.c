@@ -236,6 +236,11 @@ void msl_rx_step(msl_rx_model_t *model, const msl_rx_in_t *in, msl_rx_out_t *out
     c->frm_align_dir = now->frame.frm_align_dir;
     c->frm_pilot_err = now->frame.frm_pilot_err;
     c->frm_pilot_valid = now->frame.frm_pilot_valid;
+    c->frm_pevm_corr_x = now->frame.frm_pevm_corr_x;
+    c->frm_pevm_corr_y = now->frame.frm_pevm_corr_y;
+    c->frm_pevm_pow_x = now->frame.frm_pevm_pow_x;
+    c->frm_pevm_pow_y = now->frame.frm_pevm_pow_y;
+    c->frm_pevm_valid = now->frame.frm_pevm_valid;
     c->dmp_drop = now->demap.dmp_drop;
   }
 

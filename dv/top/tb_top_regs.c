@@ -70,6 +70,13 @@ static const map_entry_t map[] = {
     {"MON_EVM_REF_X_HI", MSL_MON_EVM_REF_X_HI, MAP_RO, 0, 0, 0},
     {"MON_EVM_REF_Y_LO", MSL_MON_EVM_REF_Y_LO, MAP_RO, 0, 0, 0},
     {"MON_EVM_REF_Y_HI", MSL_MON_EVM_REF_Y_HI, MAP_RO, 0, 0, 0},
+    {"MON_PEVM_NUM", MSL_MON_PEVM_NUM, MAP_RO, 0, 0, 0},
+    {"MON_PEVM_CORR_X_LO", MSL_MON_PEVM_CORR_X_LO, MAP_RO, 0, 0, 0},
+    {"MON_PEVM_CORR_Y_LO", MSL_MON_PEVM_CORR_Y_LO, MAP_RO, 0, 0, 0},
+    {"MON_PEVM_CORR_HI", MSL_MON_PEVM_CORR_HI, MAP_RO, 0, 0, 0},
+    {"MON_PEVM_POW_X_LO", MSL_MON_PEVM_POW_X_LO, MAP_RO, 0, 0, 0},
+    {"MON_PEVM_POW_Y_LO", MSL_MON_PEVM_POW_Y_LO, MAP_RO, 0, 0, 0},
+    {"MON_PEVM_POW_HI", MSL_MON_PEVM_POW_HI, MAP_RO, 0, 0, 0},
     {"CFG_MODE", MSL_CFG_MODE, MAP_RW, 0,
      MSL_CFG_MODE_FORMAT_MASK | MSL_CFG_MODE_CPR_A_MASK | MSL_CFG_MODE_CD_BANK_MASK, 1},
     {"CFG_ING", MSL_CFG_ING, MAP_RW, 0, MSL_CFG_ING_DC_SHIFT_MASK | MSL_CFG_ING_GS_SHIFT_MASK, 1},
@@ -192,6 +199,27 @@ double tb_evm_snr_db(int ref_lo, int ref_hi, int err_lo, int err_hi) {
   double err = (double)(uint32_t)err_lo + 4294967296.0 * (double)((uint32_t)err_hi & MSL_MON_EVM_HI_MASK);
   if (ref <= 0.0 || err <= 0.0) return -1000.0;
   return 10.0 * log10(ref / err);
+}
+
+/* Payload Es/N0 in dB from the pilot sums of one polarization: the pilot SNR C^2 / (2 N W - C^2),
+   scaled by the mean payload energy over the pilot energy of the channel's constellation. The
+   high words hold bits 47:32 of the sum in the 16 bits that hi_shift names. */
+double tb_pevm_esn0_db(int format, int num, int corr_lo, int corr_hi, int pow_lo, int pow_hi,
+                       int hi_shift) {
+  int ci[64], cq[64], n = msl_channel_points(format, ci, cq), k;
+  int level = msl_channel_pilot_level(format);
+  uint64_t corr_raw = ((uint64_t)(((uint32_t)corr_hi >> hi_shift) & 0xFFFFu) << 32) | (uint32_t)corr_lo;
+  uint64_t pow_raw = ((uint64_t)(((uint32_t)pow_hi >> hi_shift) & 0xFFFFu) << 32) | (uint32_t)pow_lo;
+  double corr, power, energy = 0.0, noise;
+
+  /* Sign-extend the 48-bit correlation */
+  if ((corr_raw >> 47) & 1) corr_raw |= ~(((uint64_t)1 << 48) - 1);
+  corr = (double)(int64_t)corr_raw;
+  power = (double)pow_raw;
+  noise = 2.0 * (double)(uint32_t)num * power - corr * corr;
+  if (num == 0 || noise <= 0.0) return -1000.0;
+  for (k = 0; k < n; k++) energy += (double)(ci[k] * ci[k] + cq[k] * cq[k]) / n;
+  return 10.0 * log10(corr * corr / noise * energy / (2.0 * level * level));
 }
 
 /* Nearest grid point of one received value, in odd grid coordinates */

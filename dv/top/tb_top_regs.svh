@@ -14,6 +14,9 @@ import "DPI-C" function real tb_evm_snr_db(input int ref_lo, input int ref_hi, i
                                            input int err_hi);
 import "DPI-C" function real tb_evm_ideal_snr_db(input int format, input int p, input int lanes,
                                                  input real esn0_db);
+import "DPI-C" function real tb_pevm_esn0_db(input int format, input int num, input int corr_lo,
+                                             input int corr_hi, input int pow_lo, input int pow_hi,
+                                             input int hi_shift);
 
 localparam int MAP_RW = 0;
 localparam int MAP_RO = 1;
@@ -21,13 +24,15 @@ localparam int MAP_COMMAND = 3;
 localparam int MAP_LIVE = 32'hFFFF_FFFF;
 localparam int DP_BIDX = BLOCKS_PER_SF / 2;
 localparam int EQ_TAP_COUNT = 4 * EQ_TAPS;
-localparam int EVM_INTERVAL = 512;
+localparam int EVM_INTERVAL = 2048 * 32 / P;
+localparam int PEVM_WORDS = 7;
 localparam int SETTLE_CYCLES = 512;
 localparam int FLUSH_CYCLES = 400;
 localparam int PILOT_ERROR_EVERY = 8;
 localparam int ALIGN_TIMEOUT = 200;
 
-// EVM SNR tolerance against the ideal receiver, judged where theory gives a BER of 1e-4 to 1e-2
+// Pilot-aided SNR tolerance against the channel Es/N0, judged where theory gives a BER of 1e-4
+// to 1e-2, with the format's penalty budget allowed below
 localparam real SNR_ABOVE_DB = 0.5;
 localparam real SNR_SPREAD_DB = 0.5;
 
@@ -931,8 +936,9 @@ function automatic int evm_expected_start(input longint key);
   return -1;
 endfunction
 
-// One consistent set of EVM sums, as software reads them
-task automatic read_evm(output longint sums[4], output int words[8], output longint model_sums[4]);
+// One consistent set of EVM and pilot sums, as software reads them
+task automatic read_evm(output longint sums[4], output int words[8], output longint model_sums[4],
+                        output int pilot_words[PEVM_WORDS]);
   int count_before, count_after, model_words[8];
   do begin
     read_value(map_offset_of("MON_EVM_COUNT"), count_before);
@@ -940,6 +946,8 @@ task automatic read_evm(output longint sums[4], output int words[8], output long
       read_value(map_offset_of("MON_EVM_ERR_X_LO") + 4 * k, words[k]);
       model_words[k] = model_rdata;
     end
+    for (int k = 0; k < PEVM_WORDS; k++)
+      read_value(map_offset_of("MON_PEVM_NUM") + 4 * k, pilot_words[k]);
     read_value(map_offset_of("MON_EVM_COUNT"), count_after);
   end while (count_before != count_after);
   for (int k = 0; k < 4; k++) begin
@@ -953,8 +961,8 @@ endtask
 // EVM SNR of one interval at one channel Es/N0
 task automatic snr_point(input int format, input real esn0_db);
   longint sums[4], model_sums[4], clear_key, restart_key, start;
-  int words[8], count, first, expected_first, model_first;
-  real snr_x, snr_y, ideal, below, theory;
+  int words[8], pilot_words[PEVM_WORDS], count, first, expected_first, model_first;
+  real snr_x, snr_y, ideal, below, theory, pilot_x, pilot_y;
 
   channel_change("esn0_db", esn0_db);
   repeat (SETTLE_CYCLES) @(posedge clk);
@@ -976,7 +984,7 @@ task automatic snr_point(input int format, input real esn0_db);
       return;
     end
   end while (count == 0);
-  read_evm(sums, words, model_sums);
+  read_evm(sums, words, model_sums, pilot_words);
   first = evm_window_start(sums);
   expected_first = evm_expected_start(restart_key);
   model_first = evm_window_start(model_sums);
@@ -987,19 +995,33 @@ task automatic snr_point(input int format, input real esn0_db);
   expect_that(first >= 0, "EVM sums are not the sum of one interval of the model's CPR outputs");
   expect_that(first == expected_first, "EVM interval does not start where the restart puts it");
 
-  // Software's SNR against the estimate of an ideal receiver on this channel
+  // Decision-directed SNR, which reads high where decisions err, beside the ideal receiver's
   snr_x = tb_evm_snr_db(words[4], words[5], words[0], words[1]);
   snr_y = tb_evm_snr_db(words[6], words[7], words[2], words[3]);
   ideal = tb_evm_ideal_snr_db(format, P, G, esn0_db);
   $display("[%0d] format %0d, Es/N0 %.1f dB: EVM SNR X %.2f dB, Y %.2f dB, ideal receiver %.2f dB",
            cycle, format, esn0_db, snr_x, snr_y, ideal);
+
+  // Every block of the interval is aligned once locked, so each adds its P/32 pilots
+  expect_that(pilot_words[0] == EVM_INTERVAL * (P / 32),
+              $sformatf("MON_PEVM_NUM reads %0d after an interval of %0d blocks, %0d expected",
+                        pilot_words[0], EVM_INTERVAL, EVM_INTERVAL * (P / 32)));
+
+  // Pilot-aided Es/N0 against the channel's
+  pilot_x = tb_pevm_esn0_db(format, pilot_words[0], pilot_words[1], pilot_words[3],
+                            pilot_words[4], pilot_words[6], 0);
+  pilot_y = tb_pevm_esn0_db(format, pilot_words[0], pilot_words[2], pilot_words[3],
+                            pilot_words[5], pilot_words[6], 16);
+  $display("[%0d] format %0d, Es/N0 %.1f dB: pilot-aided Es/N0 X %.2f dB (%+.2f), Y %.2f dB (%+.2f) over %0d pilots",
+           cycle, format, esn0_db, pilot_x, pilot_x - esn0_db, pilot_y, pilot_y - esn0_db,
+           pilot_words[0]);
   below = (format < 2 ? 1.0 : 1.5) + SNR_SPREAD_DB;
   theory = tb_ber_theory(format, esn0_db);
   if (theory >= 1e-4 && theory <= 1e-2)
-    expect_that(snr_x > ideal - below && snr_x < ideal + SNR_ABOVE_DB &&
-                snr_y > ideal - below && snr_y < ideal + SNR_ABOVE_DB,
-                $sformatf("format %0d at %.1f dB: SNR %.2f and %.2f dB outside %.2f dB -%.1f/+%.1f dB",
-                          format, esn0_db, snr_x, snr_y, ideal, below, SNR_ABOVE_DB));
+    expect_that(pilot_x > esn0_db - below && pilot_x < esn0_db + SNR_ABOVE_DB &&
+                pilot_y > esn0_db - below && pilot_y < esn0_db + SNR_ABOVE_DB,
+                $sformatf("format %0d at %.1f dB: pilot-aided Es/N0 %.2f and %.2f dB outside -%.1f/+%.1f dB",
+                          format, esn0_db, pilot_x, pilot_y, below, SNR_ABOVE_DB));
   else
     $display("[%0d] format %0d at %.1f dB: theory BER %.1e, outside 1e-4 to 1e-2, SNR not judged",
              cycle, format, esn0_db, theory);
