@@ -38,6 +38,7 @@ real    acq_skew                   [4] = '{0.0, 0.25, -0.375, 0.125};
 int     acq_format = 0;
 int     acq_kc = 6;
 int     acq_frq_dwell = 1000;
+real    acq_adc_gain = 64.0;
 real    acq_esn0_db = ACQ_ESN0_DB;
 
 // Cycle watch of the reset, the stream and the timing loop
@@ -192,6 +193,7 @@ task automatic acq_channel(input real cfo_hz, input real clock_ppm, input real t
   channel_set(channel, "awgn_on", 1.0);
   channel_set(channel, "esn0_db", esn0_db);
   channel_set(channel, "format", real'(acq_format));
+  channel_set(channel, "adc_gain", acq_adc_gain);
   $display(
       "[%0d] channel: offset %.2f GHz, clock %.1f ppm, timing phase %.2f sample, dispersion %.1f ps/nm over %0d samples, Es/N0 %.1f dB, %.0f kHz",
       cycle, cfo_hz / 1.0e9, clock_ppm, tau, acq_span_dispersion(), CD_SPAN, esn0_db,
@@ -337,6 +339,7 @@ task automatic run_acquire();
   if (!FMT_SUPPORT[acq_format]) finish(1'b0, {format_name, " is not supported by this build"});
   void'($value$plusargs("kc=%d", acq_kc));
   void'($value$plusargs("sat_burst=%d", acq_sat_blocks));
+  void'($value$plusargs("adc_gain=%f", acq_adc_gain));
   void'($value$plusargs("frq_dwell=%d", acq_frq_dwell));
   if (acq_kc < 0 || acq_kc > 31 || acq_frq_dwell < 1 || acq_frq_dwell > 16383)
     finish(1'b0, "+kc or +frq_dwell out of its field");
