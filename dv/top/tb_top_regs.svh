@@ -1012,7 +1012,7 @@ task automatic snr_point(input int format, input real esn0_db);
                             pilot_words[4], pilot_words[6], 0);
   pilot_y = tb_pevm_esn0_db(format, pilot_words[0], pilot_words[2], pilot_words[3],
                             pilot_words[5], pilot_words[6], 16);
-  $display("[%0d] format %0d, Es/N0 %.1f dB: pilot-aided Es/N0 X %.2f dB (%+.2f), Y %.2f dB (%+.2f) over %0d pilots",
+  $display("[%0d] format %0d, Es/N0 %.1f dB: pilot-aided Es/N0 X %.2f dB (%.2f off), Y %.2f dB (%.2f off) over %0d pilots",
            cycle, format, esn0_db, pilot_x, pilot_x - esn0_db, pilot_y, pilot_y - esn0_db,
            pilot_words[0]);
   below = (format < 2 ? 1.0 : 1.5) + SNR_SPREAD_DB;
