@@ -385,7 +385,7 @@ static void frame_decide(msl_frame_model_t *model, const frm_block_t *next,
     res->frm_slip_count = locked_before ? corrections : 0;
     res->frm_pilot_err = errors;
     res->frm_pilot_valid = 1;
-    res->frm_pevm_valid = 1;
+    res->frm_pevm_valid = errors == 0;
   }
 
   /* Alignment monitor over the pilots of one superframe */

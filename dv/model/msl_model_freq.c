@@ -73,6 +73,7 @@ struct msl_freq_model {
   int drift;
   int step_valid;
   int step_tainted;
+  int step_pulling;
   int step;
   int drift_step;
   int track_updates;
@@ -271,7 +272,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   frq_windows_t coarse_windows, pilot_windows;
   int64_t power;
   int word_next, integral_next, updates_next, drift_next;
-  int step_valid_next, step_next, drift_step_next, step_tainted_next;
+  int step_valid_next, step_next, drift_step_next, step_tainted_next, step_pulling_next;
 
   msl_freq_peek(model, in->rst_n, out);
   if (!in->rst_n) {
@@ -390,6 +391,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   drift_next = model->drift;
   step_valid_next = 0;
   step_tainted_next = 0;
+  step_pulling_next = 0;
   step_next = 0;
   drift_step_next = 0;
   updates_next = model->mode == MSL_FRQ_MODE_TRACK ? model->track_updates : 0;
@@ -401,25 +403,24 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
       drift_next = clamp_drift((int64_t)model->drift + model->drift_step);
     }
   }
-  /* A window with a saturated block gives no COARSE word and a TRACK reading of zero */
+  /* A TRACK window with a saturated block is clipped in the pull-in as well */
   if (result.valid && result.mode == model->mode) {
     if (result.mode == MSL_FRQ_MODE_COARSE) {
-      if (!result.tainted) {
-        word_next = 16 * result.angle;
-        integral_next = 16 * result.angle;
-        drift_next = 0;
-      }
+      word_next = 16 * result.angle;
+      integral_next = 16 * result.angle;
+      drift_next = 0;
     } else {
-      int r = result.tainted ? 0 : result.angle >> 1;
+      int r = result.angle >> 1;
       int pulling = model->track_updates < FRQ_PULL_UPDATES;
       int drift_shift = 2 * model->ki + 2;
       if (drift_shift > FRQ_DRIFT_SHIFT_MAX) drift_shift = FRQ_DRIFT_SHIFT_MAX;
-      if (!pulling) r = clip_residual(r, model->fmt);
+      if (!pulling || result.tainted) r = clip_residual(r, model->fmt);
       step_valid_next = 1;
       step_tainted_next = result.tainted;
+      step_pulling_next = pulling;
       step_next = r >> (pulling ? model->kp : model->ki);
       drift_step_next = pulling ? 0 : (int)(((int64_t)r * (1 << FRQ_DRIFT_FRACTION)) >> drift_shift);
-      if (!result.tainted && updates_next < FRQ_PULL_UPDATES) updates_next++;
+      if (updates_next < FRQ_PULL_UPDATES) updates_next++;
     }
   }
 
@@ -435,6 +436,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   model->drift = drift_next;
   model->step_valid = step_valid_next;
   model->step_tainted = step_tainted_next;
+  model->step_pulling = step_pulling_next;
   model->step = step_next;
   model->drift_step = drift_step_next;
   model->track_updates = updates_next;
@@ -462,8 +464,9 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   model->cycle++;
 }
 
-/* Loop state after the last step: mode, count of TRACK results, drift word, and whether a
-   TRACK step is pending and comes from a tainted window */
+/* Loop state after the last step: mode, count of TRACK results, drift word, whether a TRACK
+   step is pending, comes from a tainted window and was taken in the pull-in, the word, and the
+   gains and format in use */
 int msl_freq_loop_state(const msl_freq_model_t *model, int *values) {
   values[0] = model->mode;
   values[1] = model->track_updates;
@@ -471,7 +474,11 @@ int msl_freq_loop_state(const msl_freq_model_t *model, int *values) {
   values[3] = model->step_valid;
   values[4] = model->step_tainted;
   values[5] = model->word;
-  return 6;
+  values[6] = model->step_pulling;
+  values[7] = model->kp;
+  values[8] = model->ki;
+  values[9] = model->fmt;
+  return 10;
 }
 
 /* DPI */

@@ -616,7 +616,7 @@ void msl_rx_model_step(void *handle, int rst_n, int apb_rst_n, const svOpenArray
 }
 
 int msl_rx_model_freq_loop(void *handle, const svOpenArrayHandle values) {
-  int buffer[8];
+  int buffer[16];
   int count = msl_freq_loop_state(((const msl_rx_model_t *)handle)->freq, buffer);
   msl_dpi_put_ints(values, buffer, count);
   return count;

@@ -107,12 +107,14 @@ always @(posedge clk) begin
   end
 end
 
-// Follow every TRACK step that the model takes from a tainted window. The step is added to the
-// loop in the next cycle and the word follows one cycle later, so the RTL word is compared a
-// few cycles on, well before the next window ends.
+// Follow every TRACK step that the model takes from a tainted window. Its reading is clipped to
+// the bound B of the format, so the word may move by at most (B >> shift) + abs(D >> 8), with
+// the pull-in or hold shift. The step is added to the loop in the next cycle and the word
+// follows one cycle later, so the RTL word is compared a few cycles on, well before the next
+// window ends.
 always @(posedge clk) begin
-  int loop_state[8];
-  int move;
+  int loop_state[16];
+  int move, shift, drift_move;
   if (acq_watch && rst_n && model != null && acq_sat_blocks > 0) begin
     if (acq_sat_check_at >= 0 && cycle >= acq_sat_check_at) begin
       move = int'($signed(u_dut.frq_est)) - acq_sat_word;
@@ -125,20 +127,24 @@ always @(posedge clk) begin
     end
     void'(msl_rx_model_freq_loop(model, loop_state));
     if (loop_state[0] == FRQ_MODE_TRACK && loop_state[3] != 0 && loop_state[4] != 0) begin
-      if (loop_state[1] < ACQ_PULL_UPDATES) acq_sat_pull++;
+      if (loop_state[6] != 0) acq_sat_pull++;
       else acq_sat_hold++;
+      shift = loop_state[6] != 0 ? loop_state[7] : loop_state[8];
+      drift_move = (loop_state[2] >>> 8) < 0 ? -(loop_state[2] >>> 8) : loop_state[2] >>> 8;
       acq_sat_word = int'($signed(u_dut.frq_est));
-      acq_sat_bound = (loop_state[2] >>> 8) < 0 ? -(loop_state[2] >>> 8) : loop_state[2] >>> 8;
+      acq_sat_bound = ((1 << (15 - loop_state[9])) >> shift);
+      if (acq_sat_bound < 1) acq_sat_bound = 1;
+      acq_sat_bound += drift_move;
       acq_sat_check_at = cycle + ACQ_SAT_SETTLE;
-      $display("[%0d] tainted TRACK result after %0d results, drift word %0d", cycle,
-               loop_state[1], loop_state[2]);
+      $display("[%0d] tainted TRACK result in the %s, %0d results taken, drift word %0d", cycle,
+               loop_state[6] != 0 ? "pull-in" : "hold", loop_state[1], loop_state[2]);
     end
   end
 end
 
 // Place the burst once the model has taken the given number of pull-in results
 task automatic acq_sat_burst();
-  int loop_state[8];
+  int loop_state[16];
   int window;
   longint offset;
   do begin
@@ -419,7 +425,7 @@ task automatic run_acquire();
     else if (acq_sat_pull < 2)
       failures.push_back($sformatf("%0d tainted results in the pull-in, two expected", acq_sat_pull));
     if (acq_sat_over != 0)
-      failures.push_back($sformatf("%0d tainted results moved the word past abs(D >> 8), largest move %0d units",
+      failures.push_back($sformatf("%0d tainted results moved the word past (B >> shift) + abs(D >> 8), largest move %0d units",
                                    acq_sat_over, acq_sat_largest));
     if (word_error > ACQ_RESIDUAL_UNITS || word_error < -ACQ_RESIDUAL_UNITS)
       failures.push_back($sformatf("mean word error %.1f units after lock, bound %.0f", word_error,
