@@ -96,6 +96,11 @@ module tb_ctrl;
   logic [W_EVM-1:0] cpr_evm_ref_x = '0;
   logic [W_EVM-1:0] cpr_evm_ref_y = '0;
   logic cpr_evm_valid = 1'b0;
+  logic [W_PEVM_CORR-1:0] frm_pevm_corr_x = '0;
+  logic [W_PEVM_CORR-1:0] frm_pevm_corr_y = '0;
+  logic [W_PEVM_POW-1:0] frm_pevm_pow_x = '0;
+  logic [W_PEVM_POW-1:0] frm_pevm_pow_y = '0;
+  logic frm_pevm_valid = 1'b0;
   logic [W_PH-1:0] cpr_phase_x = 16'h1111;
   logic [W_PH-1:0] cpr_phase_y = 16'h2222;
   logic frm_found = 1'b0;
@@ -188,6 +193,11 @@ module tb_ctrl;
       .cpr_evm_ref_x   (cpr_evm_ref_x),
       .cpr_evm_ref_y   (cpr_evm_ref_y),
       .cpr_evm_valid   (cpr_evm_valid),
+      .frm_pevm_corr_x (frm_pevm_corr_x),
+      .frm_pevm_corr_y (frm_pevm_corr_y),
+      .frm_pevm_pow_x  (frm_pevm_pow_x),
+      .frm_pevm_pow_y  (frm_pevm_pow_y),
+      .frm_pevm_valid  (frm_pevm_valid),
       .cpr_phase_x     (cpr_phase_x),
       .cpr_phase_y     (cpr_phase_y),
       .frm_found       (frm_found),

@@ -35,6 +35,11 @@ module tb_frame;
   wire frm_align_dir;
   wire [W_PERR-1:0] frm_pilot_err;
   wire frm_pilot_valid;
+  wire [W_PEVM_CORR-1:0] frm_pevm_corr_x;
+  wire [W_PEVM_CORR-1:0] frm_pevm_corr_y;
+  wire [W_PEVM_POW-1:0] frm_pevm_pow_x;
+  wire [W_PEVM_POW-1:0] frm_pevm_pow_y;
+  wire frm_pevm_valid;
 
   msl_frame dut (
       .clk            (clk),
@@ -57,7 +62,12 @@ module tb_frame;
       .frm_align_step (frm_align_step),
       .frm_align_dir  (frm_align_dir),
       .frm_pilot_err  (frm_pilot_err),
-      .frm_pilot_valid(frm_pilot_valid)
+      .frm_pilot_valid(frm_pilot_valid),
+      .frm_pevm_corr_x(frm_pevm_corr_x),
+      .frm_pevm_corr_y(frm_pevm_corr_y),
+      .frm_pevm_pow_x (frm_pevm_pow_x),
+      .frm_pevm_pow_y (frm_pevm_pow_y),
+      .frm_pevm_valid (frm_pevm_valid)
   );
 
   always #5 clk = ~clk;

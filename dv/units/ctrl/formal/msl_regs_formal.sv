@@ -46,7 +46,7 @@ module msl_regs_formal (
     input logic seq_evt_lock_lost,
     input logic seq_evt_timeout,
     input logic seq_evt_align,
-    input logic [671:0] mon_rd_bus,
+    input logic [895:0] mon_rd_bus,
     input logic mon_evt_slip,
     input logic mon_evt_evm,
     input logic mon_evt_drop,
