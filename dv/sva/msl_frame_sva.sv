@@ -20,7 +20,12 @@ module msl_frame_sva #(
     input logic frm_lost,
     input logic [W_SLIP-1:0] frm_slip_count,
     input logic frm_align_step,
-    input logic frm_pilot_valid
+    input logic frm_pilot_valid,
+    input logic [13:0] frm_pevm_corr_x,
+    input logic [13:0] frm_pevm_corr_y,
+    input logic [21:0] frm_pevm_pow_x,
+    input logic [21:0] frm_pevm_pow_y,
+    input logic frm_pevm_valid
 );
 
   // Hold every check until a reset has been seen, because flops start random
@@ -74,6 +79,21 @@ module msl_frame_sva #(
   assert property (@(posedge clk) disable iff (checks_off)
     !$isunknown({frm_tag, frm_found, frm_locked, frm_lost, frm_slip_count, frm_align_step}));
 
+  // Pilot sums follow their block by three cycles and stay inside their range
+  a_pevm_valid :
+  assert property (@(posedge clk) disable iff (checks_off)
+    since_reset >= 3 |-> frm_pevm_valid == $past(frm_pilot_valid, 3));
+
+  a_pevm_range :
+  assert property (@(posedge clk) disable iff (checks_off)
+    frm_pevm_valid |-> frm_pevm_pow_x <= SUB_BLOCKS * 524288 && frm_pevm_pow_y <= SUB_BLOCKS * 524288
+        && $signed(frm_pevm_corr_x) <= SUB_BLOCKS * 1024 && $signed(frm_pevm_corr_x) >= -SUB_BLOCKS * 1024
+        && $signed(frm_pevm_corr_y) <= SUB_BLOCKS * 1024 && $signed(frm_pevm_corr_y) >= -SUB_BLOCKS * 1024);
+
+  c_pevm_negative :
+  cover property (@(posedge clk) disable iff (checks_off)
+    frm_pevm_valid && $signed(frm_pevm_corr_x) < 0);
+
   c_slip : cover property (@(posedge clk) disable iff (checks_off) frm_slip_count != 0);
   c_slip_many : cover property (@(posedge clk) disable iff (checks_off) frm_slip_count > 1);
   c_step : cover property (@(posedge clk) disable iff (checks_off) frm_align_step);
@@ -101,5 +121,10 @@ bind msl_frame msl_frame_sva #(
     .frm_lost       (frm_lost),
     .frm_slip_count (frm_slip_count),
     .frm_align_step (frm_align_step),
-    .frm_pilot_valid(frm_pilot_valid)
+    .frm_pilot_valid(frm_pilot_valid),
+    .frm_pevm_corr_x(frm_pevm_corr_x),
+    .frm_pevm_corr_y(frm_pevm_corr_y),
+    .frm_pevm_pow_x (frm_pevm_pow_x),
+    .frm_pevm_pow_y (frm_pevm_pow_y),
+    .frm_pevm_valid (frm_pevm_valid)
 );
