@@ -618,7 +618,9 @@ their own offsets, and bits 47:32 of X and Y share one word.
      - Bits 47:32 of the X and of the Y power sum
 
 The pilot-aided SNR uses the known pilots and no decisions, so it stays
-unbiased at low Es/N0. With N from ``MON_PEVM_NUM``, the correlation sum C
+close to the Es/N0 of the channel at low Es/N0. Blocks with a pilot bit
+error after slip correction are left out, as the frame unit specification
+describes (section "Pilot sums"). With N from ``MON_PEVM_NUM``, the correlation sum C
 and the power sum W of one polarization, the pilot SNR is
 C^2 / (2NW - C^2). It estimates the pilot amplitude from the signal itself,
 so a gain error of the equalizer does not bias it. The pilot level differs

@@ -332,13 +332,24 @@ pilot (lane ``32j``) as it arrives on ``cpr_x`` or ``cpr_y``, and
    * - ``frm_pevm_pow_x``, ``frm_pevm_pow_y``
      - Sum over j of ``I^2 + Q^2``, unsigned
    * - ``frm_pevm_valid``
-     - ``TAG_ALIGNED`` of the block
+     - The block carries ``TAG_ALIGNED`` and its ``frm_pilot_err`` is zero
 
 The sums are exact. The correlation uses the known pilot and no decision,
-so a pilot left in a wrong quadrant lowers the correlation and is not taken
-for a correct one. The power is taken before the correction, which leaves
-it unchanged apart from the saturated negation of -512. The terms of a block
-without ``TAG_ALIGNED`` are not specified.
+so the noise of a pilot is measured to the sent point. The power is taken
+before the correction, which leaves it unchanged apart from the saturated
+negation of -512.
+
+A block with a pilot bit error after correction (``frm_pilot_err`` not
+zero) drives ``frm_pevm_valid`` low. Such a pilot was outvoted by its
+neighbours, so its sub-block usually keeps a wrong quadrant, which is a slip
+counted by ``MON_PILOT_ERR`` and not additive noise. Left in, one such
+pilot would add the error power of 2 SNR ordinary pilots, with SNR the linear
+pilot SNR (about 90 pilots at 16.5 dB). The condition also drops
+the rare QPSK pilot that noise alone pushed into the next quadrant, which
+raises the pilot SNR by about 0.25 dB at 8 dB Es/N0 and by less than 0.02 dB
+from 11 dB up. In the other formats the pilot sits at least three grid units
+from an axis, where this does not happen. The terms of a block with
+``frm_pevm_valid`` low are not specified.
 
 Alignment monitor
 ^^^^^^^^^^^^^^^^^
