@@ -20,6 +20,7 @@ module msl_frame_sva #(
     input logic frm_lost,
     input logic [W_SLIP-1:0] frm_slip_count,
     input logic frm_align_step,
+    input logic [7:0] frm_pilot_err,
     input logic frm_pilot_valid,
     input logic [13:0] frm_pevm_corr_x,
     input logic [13:0] frm_pevm_corr_y,
@@ -79,10 +80,10 @@ module msl_frame_sva #(
   assert property (@(posedge clk) disable iff (checks_off)
     !$isunknown({frm_tag, frm_found, frm_locked, frm_lost, frm_slip_count, frm_align_step}));
 
-  // Pilot sums follow their block by three cycles and stay inside their range
+  // Pilot sums follow their error-free block by three cycles and stay inside their range
   a_pevm_valid :
   assert property (@(posedge clk) disable iff (checks_off)
-    since_reset >= 3 |-> frm_pevm_valid == $past(frm_pilot_valid, 3));
+    since_reset >= 3 |-> frm_pevm_valid == $past(frm_pilot_valid && frm_pilot_err == 0, 3));
 
   a_pevm_range :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -121,6 +122,7 @@ bind msl_frame msl_frame_sva #(
     .frm_lost       (frm_lost),
     .frm_slip_count (frm_slip_count),
     .frm_align_step (frm_align_step),
+    .frm_pilot_err  (frm_pilot_err),
     .frm_pilot_valid(frm_pilot_valid),
     .frm_pevm_corr_x(frm_pevm_corr_x),
     .frm_pevm_corr_y(frm_pevm_corr_y),

@@ -705,7 +705,7 @@ module msl_frame (
     end
   endgenerate
 
-  // Pilot sums for the monitor
+  // Pilot sums for the monitor, blocks with a pilot bit error left out
   msl_frame_pevm u_pevm_x (
       .clk          (clk),
       .frm_raw      (pilot_raw_x),
@@ -730,7 +730,7 @@ module msl_frame (
       pevm_valid_s7 <= 1'b0;
       pevm_valid_s8 <= 1'b0;
     end else begin
-      pevm_valid_s6 <= frm_pilot_valid;
+      pevm_valid_s6 <= frm_pilot_valid && (frm_pilot_err == {W_PERR{1'b0}});
       pevm_valid_s7 <= pevm_valid_s6;
       pevm_valid_s8 <= pevm_valid_s7;
     end

@@ -386,6 +386,73 @@ module tb_frame;
     end
   end
 
+  // Pilot sums recomputed from the ports, 8 cycles after the block arrived
+  localparam int PEVM_DELAY = 8;
+  localparam int PEVM_FIXED_DELAY = PEVM_DELAY - L_FRM;
+  logic [W_SYM_BUS-1:0] pevm_in[2][16];
+  logic [W_SYM_BUS-1:0] pevm_out[2][16];
+  logic [W_TAG-1:0] pevm_tag[16];
+  logic pevm_clean[16];
+  longint pevm_cycle = 0;
+  longint pevm_since_reset = 0;
+  int pevm_checked = 0;
+  int pevm_negative = 0;
+  int pevm_dropped = 0;
+
+  always @(posedge clk) begin
+    int slot, back, fixed_slot, bits, raw_re, raw_im, fixed_re, fixed_im;
+    longint want_corr[2], want_pow[2];
+    slot = int'(pevm_cycle % 16);
+    pevm_in[0][slot] = cpr_x;
+    pevm_in[1][slot] = cpr_y;
+    pevm_tag[slot] = cpr_tag;
+    pevm_out[0][slot] = frm_x;
+    pevm_out[1][slot] = frm_y;
+    pevm_clean[slot] = (frm_pilot_err == 0);
+    if (pevm_since_reset > PEVM_DELAY + 2 && pevm_tag[int'((pevm_cycle - PEVM_DELAY) % 16)][TAG_ALIGNED] &&
+        !pevm_clean[int'((pevm_cycle - PEVM_FIXED_DELAY) % 16)])
+      pevm_dropped++;
+    if (pevm_since_reset > PEVM_DELAY + 2) begin
+      back = int'((pevm_cycle - PEVM_DELAY) % 16);
+      fixed_slot = int'((pevm_cycle - PEVM_FIXED_DELAY) % 16);
+      if (frm_pevm_valid !== (pevm_tag[back][TAG_ALIGNED] && pevm_clean[fixed_slot])) begin
+        errors++;
+        $display("cycle %0d: frm_pevm_valid %0b, block tag says %0b, pilot errors %0b", cycle,
+                 frm_pevm_valid, pevm_tag[back][TAG_ALIGNED], !pevm_clean[fixed_slot]);
+      end else if (frm_pevm_valid) begin
+        for (int pol = 0; pol < 2; pol++) begin
+          want_corr[pol] = 0;
+          want_pow[pol] = 0;
+          for (int sub = 0; sub < SUB_BLOCKS; sub++) begin
+            bits = msl_channel_pilot_symbol(pol, int'(pevm_tag[back][TAG_BIDX_LSB+:W_BIDX]) *
+                                                 SUB_BLOCKS + sub);
+            raw_re = field(pevm_in[pol][back], 2 * SUB_LEN * sub);
+            raw_im = field(pevm_in[pol][back], 2 * SUB_LEN * sub + 1);
+            fixed_re = field(pevm_out[pol][fixed_slot], 2 * SUB_LEN * sub);
+            fixed_im = field(pevm_out[pol][fixed_slot], 2 * SUB_LEN * sub + 1);
+            want_pow[pol] += raw_re * raw_re + raw_im * raw_im;
+            want_corr[pol] += ((bits & 1) ? -fixed_re : fixed_re) + ((bits & 2) ? -fixed_im : fixed_im);
+          end
+        end
+        pevm_checked++;
+        if (want_corr[0] < 0) pevm_negative++;
+        if (longint'($signed(frm_pevm_corr_x)) != want_corr[0] ||
+            longint'($signed(frm_pevm_corr_y)) != want_corr[1] ||
+            longint'(frm_pevm_pow_x) != want_pow[0] || longint'(frm_pevm_pow_y) != want_pow[1]) begin
+          errors++;
+          $display("cycle %0d: pilot sums %0d %0d %0d %0d, expected %0d %0d %0d %0d", cycle,
+                   $signed(frm_pevm_corr_x), $signed(frm_pevm_corr_y), frm_pevm_pow_x,
+                   frm_pevm_pow_y, want_corr[0], want_corr[1], want_pow[0], want_pow[1]);
+        end
+      end
+    end
+    pevm_cycle++;
+    pevm_since_reset = rst_n ? pevm_since_reset + 1 : 0;
+  end
+
+  final $display("%0d pilot sums checked, %0d with a negative X correlation, %0d blocks left out",
+                 pevm_checked, pevm_negative, pevm_dropped);
+
   // Wait for the next clock and step clear of the edge, so the driver takes any change next
   task automatic tick();
     @(posedge clk);
@@ -698,6 +765,7 @@ module tb_frame;
     else if (test_name == "switch") run_switch();
     else run_all();
 
+    expect_true(pevm_checked > 0, "pilot sums of an aligned block checked");
     $display("%0d cycles compared, %0d mismatches", checks, errors);
     if (errors != 0) $display("TEST FAILED: %0d mismatches or failed checks", errors);
     else $display("TEST PASSED");
