@@ -409,10 +409,10 @@ module tb_frame;
     pevm_out[0][slot] = frm_x;
     pevm_out[1][slot] = frm_y;
     pevm_clean[slot] = (frm_pilot_err == 0);
-    if (pevm_since_reset > PEVM_DELAY + 2 && pevm_tag[int'((pevm_cycle - PEVM_DELAY) % 16)][TAG_ALIGNED] &&
+    if (rst_n && pevm_since_reset > PEVM_DELAY + 2 && pevm_tag[int'((pevm_cycle - PEVM_DELAY) % 16)][TAG_ALIGNED] &&
         !pevm_clean[int'((pevm_cycle - PEVM_FIXED_DELAY) % 16)])
       pevm_dropped++;
-    if (pevm_since_reset > PEVM_DELAY + 2) begin
+    if (rst_n && pevm_since_reset > PEVM_DELAY + 2) begin
       back = int'((pevm_cycle - PEVM_DELAY) % 16);
       fixed_slot = int'((pevm_cycle - PEVM_FIXED_DELAY) % 16);
       if (frm_pevm_valid !== (pevm_tag[back][TAG_ALIGNED] && pevm_clean[fixed_slot])) begin
