@@ -1496,7 +1496,7 @@ module tb_ctrl;
 
   // Counters and EVM sums against sums kept here
   task automatic test_monitor();
-    longint sum[4], done[4];
+    longint sum[4], done[4], pilot_sum[4], pilot_done[4], pilot_num, pilot_num_done;
     int sat[4], drops, slips, pilot_err, pilot_cnt, valid_cnt, intervals;
     logic [31:0] lo, hi;
     int interval = 37;
@@ -1508,6 +1508,9 @@ module tb_ctrl;
     sat = '{0, 0, 0, 0};
     sum = '{0, 0, 0, 0};
     done = '{0, 0, 0, 0};
+    pilot_sum = '{0, 0, 0, 0};
+    pilot_done = '{0, 0, 0, 0};
+    {pilot_num, pilot_num_done} = '0;
     {drops, slips, pilot_err, pilot_cnt, valid_cnt, intervals} = '0;
     for (int c = 0; c < 2000; c++) begin
       @(negedge clk);
@@ -1521,6 +1524,11 @@ module tb_ctrl;
       cpr_evm_err_y <= $urandom;
       cpr_evm_ref_x <= 32'hFFFF_FF00 | $urandom_range(255);
       cpr_evm_ref_y <= $urandom_range(1000);
+      frm_pevm_valid <= ($urandom_range(3) != 0);
+      frm_pevm_corr_x <= $urandom;
+      frm_pevm_corr_y <= W_PEVM_CORR'(-$urandom_range(4096));
+      frm_pevm_pow_x <= $urandom;
+      frm_pevm_pow_y <= {W_PEVM_POW{1'b1}};
       #1;
       for (int k = 0; k < 4; k++) sat[k] += ing_sat[k];
       drops += dmp_drop;
@@ -1534,16 +1542,27 @@ module tb_ctrl;
         sum[1] += cpr_evm_err_y;
         sum[2] += cpr_evm_ref_x;
         sum[3] += cpr_evm_ref_y;
+        if (frm_pevm_valid) begin
+          pilot_sum[0] += longint'($signed(frm_pevm_corr_x));
+          pilot_sum[1] += longint'($signed(frm_pevm_corr_y));
+          pilot_sum[2] += frm_pevm_pow_x;
+          pilot_sum[3] += frm_pevm_pow_y;
+          pilot_num += SUB_BLOCKS;
+        end
         valid_cnt++;
         if (valid_cnt % interval == 0) begin
           intervals++;
           done = sum;
           sum = '{0, 0, 0, 0};
+          pilot_done = pilot_sum;
+          pilot_sum = '{0, 0, 0, 0};
+          pilot_num_done = pilot_num;
+          pilot_num = 0;
         end
       end
     end
     @(negedge clk);
-    {ing_sat, dmp_drop, frm_slip_count, frm_pilot_valid, cpr_evm_valid} = '0;
+    {ing_sat, dmp_drop, frm_slip_count, frm_pilot_valid, cpr_evm_valid, frm_pevm_valid} = '0;
     wait_cycles(4);
     for (int k = 0; k < 4; k++) reg_check(addr_of($sformatf("MON_SAT%0d", k)), sat[k]);
     reg_check(addr_of("MON_DROP"), drops);
@@ -1556,6 +1575,9 @@ module tb_ctrl;
       reg_check(addr_of({"MON_EVM_", names[k], "_LO"}), done[k][31:0]);
       reg_check(addr_of({"MON_EVM_", names[k], "_HI"}), done[k][47:32]);
     end
+    $display("[%0d] pilot sums of %0d pilots, correlation X %0d and Y %0d", cyc, pilot_num_done,
+             pilot_done[0], pilot_done[1]);
+    check_pilot_sums(pilot_num_done, pilot_done);
 
     $display("[%0d] counter clear", cyc);
     reg_write(addr_of("CMD"), const_of("CMD_CNT_CLEAR"));
@@ -1564,8 +1586,20 @@ module tb_ctrl;
     reg_check(addr_of("MON_EVM_COUNT"), 0);
   endtask
 
+  // Pilot count and sums as software reads them, 48-bit X and Y halves sharing the high words
+  task automatic check_pilot_sums(input longint number, input longint sums[4]);
+    reg_check(addr_of("MON_PEVM_NUM"), number[31:0]);
+    reg_check(addr_of("MON_PEVM_CORR_X_LO"), sums[0][31:0]);
+    reg_check(addr_of("MON_PEVM_CORR_Y_LO"), sums[1][31:0]);
+    reg_check(addr_of("MON_PEVM_CORR_HI"), {sums[1][47:32], sums[0][47:32]});
+    reg_check(addr_of("MON_PEVM_POW_X_LO"), sums[2][31:0]);
+    reg_check(addr_of("MON_PEVM_POW_Y_LO"), sums[3][31:0]);
+    reg_check(addr_of("MON_PEVM_POW_HI"), {sums[3][47:32], sums[2][47:32]});
+  endtask
+
   // EVM sums with an interval that closes exactly: fixed inputs
   task automatic test_evm_exact();
+    longint pilot_sums[4];
     logic [31:0] lo;
     int interval = 50;
     $display("[%0d] exact EVM interval", cyc);
@@ -1578,9 +1612,16 @@ module tb_ctrl;
       cpr_evm_err_y <= k;
       cpr_evm_ref_x <= 32'h8000_0000;
       cpr_evm_ref_y <= 1;
+      frm_pevm_valid <= (k != 7);
+      frm_pevm_corr_x <= {1'b1, {(W_PEVM_CORR - 1) {1'b0}}};
+      frm_pevm_corr_y <= W_PEVM_CORR'(k);
+      frm_pevm_pow_x <= {W_PEVM_POW{1'b1}};
+      frm_pevm_pow_y <= '0;
       @(negedge clk);
       cpr_evm_valid <= 1'b0;
+      frm_pevm_valid <= 1'b1;
     end
+    frm_pevm_valid <= 1'b0;
     wait_cycles(4);
     reg_check(addr_of("MON_EVM_ERR_X_LO"), 32'hFFFF_FFFF * interval);
     reg_check(addr_of("MON_EVM_ERR_X_HI"), (64'hFFFF_FFFF * interval) >> 32);
@@ -1588,6 +1629,13 @@ module tb_ctrl;
     reg_check(addr_of("MON_EVM_REF_X_HI"), (64'h8000_0000 * interval) >> 32);
     reg_check(addr_of("MON_EVM_REF_X_LO"), 32'd0);
     reg_check(addr_of("MON_EVM_REF_Y_LO"), interval);
+
+    // One block of the interval carries no pilots
+    pilot_sums[0] = -longint'(1 << (W_PEVM_CORR - 1)) * (interval - 1);
+    pilot_sums[1] = longint'(interval * (interval - 1) / 2 - 7);
+    pilot_sums[2] = longint'((1 << W_PEVM_POW) - 1) * (interval - 1);
+    pilot_sums[3] = 0;
+    check_pilot_sums(SUB_BLOCKS * (interval - 1), pilot_sums);
     reg_check(addr_of("IRQ_STATUS"), const_of("IRQ_EVM_READY"), const_of("IRQ_EVM_READY"));
   endtask
 
