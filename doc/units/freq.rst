@@ -6,8 +6,9 @@ both polarizations. A numerically controlled oscillator (NCO) gives every
 symbol lane its own phase, and each symbol is multiplied by the conjugate
 phasor read from a sine table. The frequency word comes from one of two
 estimators. A blind fourth-power differential estimator acquires the offset
-over the full range of 2.5 GHz either way, and a pilot-aided estimator tracks
-it once the frame is found. Both feed one shared CORDIC.
+over the full range of 2.5 GHz either way in three stages of growing symbol
+lag, and a pilot-aided estimator tracks it once the frame is found. Both feed
+one shared CORDIC.
 
 The frequency unit owns the carrier frequency. The equalizer keeps the
 common phase of its taps pinned (see the equalizer specification) and the
@@ -115,7 +116,7 @@ The differential product of a later fourth power q1 and an earlier one q0 is
   wr = (qr1 qr0 + qi1 qi0 + 2^12) >> 13, wi = (qi1 qr0 - qr1 qi0 + 2^12) >> 13
 
 with both results exact in 20 bits. The block sum D of all pairs below is
-exact in 25 bits. The scaling keeps every point of every format (up to
+exact in 26 bits. The scaling keeps every point of every format (up to
 magnitude 400) clear of the saturation, which only clips noise peaks.
 
 Ring windows
@@ -133,18 +134,21 @@ for 64QAM. In QPSK every symbol is kept.
 The windows are set against the measured symbol power, because the output
 level of the equalizer during acquisition can lie well away from the grid of
 the format (the acquisition harness shows the power of 32QAM 15 to 25% below
-the grid after RDE), and a fixed window then catches the wrong rings. For each coarse symbol (lanes 0 to 15 of
-both polarizations) r2 = u² + v² is formed as a 20-bit unsigned value. The
-block power E is the sum of r2 over these 32 symbols. E of block t reaches the
+the grid after RDE), and a fixed window then catches the wrong rings. The
+level is measured on the input block. For lanes 0 to 15 of both polarizations
+r2 = u² + v² is formed as a 20-bit unsigned value, and the block power E is
+the sum of r2 over these 32 symbols. E of block t reaches the
 level accumulator in cycle t + 8, and is added when block t has TAG_VALID.
 The sixteenth block so added sets the level Lv to the sum of the 16 values,
 and the accumulator starts again. Lv is visible from the next cycle. Reset
 clears it, and until the first level is set every 16QAM and 64QAM symbol
 falls in the outer window and no 32QAM symbol is kept.
 
-Block t is classified with the ``FMT`` held in cycle t, so a block with
-TAG_COMMIT is still classified with the previous format, and with the value of
-Lv visible in cycle t + 1. Each edge of a window is
+The symbols that are classified are those of the output block, because the
+coarse pairs are taken after derotation (see below), and r2 is formed from the
+derotated symbol. Output block t is classified with the ``FMT`` held in cycle
+t, so a block with TAG_COMMIT is still classified with the previous format,
+and with the value of Lv visible in cycle t + 1. Each edge of a window is
 
   edge = (m Lv) >> 14
 
@@ -226,10 +230,56 @@ for 32QAM.
 Pairs and block sums
 --------------------
 
-The coarse estimator (COARSE) works on the input block. Its pairs are lanes
-(k-1, k) for k = 1 to 15 of both polarizations, 30 pairs in all, and the
-block contributes when its TAG_VALID is set. The angle of D is four times the
-offset in turns per symbol, which is unambiguous within 0.125 turn per symbol.
+The coarse estimator (COARSE) works on the output block, in two groups of 16
+lanes of each polarization: lanes 0 to 15 and lanes G to G + 15, with
+G = min(P/2, 32). G is 32 in the large and small builds, and at P = 32 the
+two groups make up the whole block. The stage S of the estimator (A, B or
+C, below) chooses the pairs. Each stage has a longer lag than the
+one before, which divides the noise of the word by that lag, and its range
+still covers the error left by the stage before. The block contributes when
+its TAG_VALID is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 10 10 18 18
+
+   * - Stage
+     - Pairs (earlier, later), both polarizations
+     - Pairs
+     - Lag
+     - Range (units of F)
+     - Word step
+   * - A
+     - (k - 1, k) and (G + k - 1, G + k) for k = 1 to 15
+     - 60
+     - 1
+     - ±2^21
+     - 16ψ
+   * - B
+     - (k - 4, k) and (G + k - 4, G + k) for k = 4 to 15
+     - 48
+     - 4
+     - ±2^19
+     - 4ψ
+   * - C
+     - (k, G + k) for k = 0 to 15
+     - 32
+     - G
+     - ±2^21/G
+     - ψ >> (log2 G - 4)
+
+The angle of D is 4 times the lag times the residual offset in turns per
+symbol, so the word step of a stage is 16ψ divided by its lag. In both builds
+the range of stage C is ±65,536 units (0.24 GHz large and 0.12 GHz small),
+the pull-in range of the tracking estimator. The lag-1 pairs of stage A
+resolve residuals within 0.125 turn per symbol.
+
+Stage A is needed for the range, but its word is the noisiest, because the
+equalizer has not settled when COARSE starts and every pair carries the noise
+of two symbols against a lag of one. The pairs of stages B and C carry the
+same noise against lags of 4 and G, so they divide the error of the word by
+those lags and bring it well inside the pull-in range of the tracking
+estimator and the phase recovery.
 
 The tracking estimator (TRACK) works on the output block and uses the pilot
 lanes 32j (j = 0 to P/32 - 1), whose fourth power does not depend on the pilot
@@ -251,18 +301,27 @@ Accumulation and update
 -----------------------
 
 The mode input is registered once, so mode(c) is ``seq_frq_mode`` of cycle
-c - 1. The block sum of block t reaches the accumulator in cycle t + 12 for
-COARSE and t + 15 for TRACK, together with its contribute flag. The sum of
-the mode in force, mode(c), is the one used. In cycle c:
+c - 1. The block sums of output block t reach the accumulator in cycle t + 15
+for both modes, together with their contribute flag. The COARSE sum of block
+t is formed with the pairs of the stage S held in cycle t. The sum of the
+mode in force, mode(c), is the one used. In cycle c:
 
-1. If mode(c) is HOLD, or mode(c) differs from mode(c-1), the accumulator and
-   the block count are cleared.
-2. Otherwise a contributing block is added. When the count including this
+1. If mode(c) is HOLD, or mode(c) differs from mode(c-1), the accumulator,
+   the block count and the blank count are cleared.
+2. Otherwise, if the blank count is not zero, it is decremented and no block
+   is added.
+3. Otherwise a contributing block is added. When the count including this
    block reaches or exceeds N = 2^min(KC, 10) blocks, the sum including this
    block is passed to the CORDIC together with the mode, and the accumulator
    and count are cleared. A smaller KC committed while a count is running
    therefore ends that count at the next contributing block.
-   The accumulator is 36 bits, so it never overflows.
+   The accumulator is 36 bits, so it never overflows. A COARSE sum passed
+   to the CORDIC also loads the blank count with 32.
+
+The blank count keeps the next stage clear of the old word. The first block
+derotated with a word set by a result in cycle c + 16 is block c + 18, and
+its sum reaches the accumulator in cycle c + 33, the first cycle after the
+32 blank cycles.
 
 A sum passed to the CORDIC is strong when its index n (step 1 of the CORDIC
 below) is 10 or more. A weak sum gives no result. It sets no COARSE word,
@@ -278,8 +337,20 @@ less already rounds every pair product to zero.
 The CORDIC result ψ (below) of a strong sum passed in cycle c is ready in cycle
 c + 16 and is used only if mode(c + 16) equals the mode passed with the sum.
 
-A COARSE result sets F and the integral word Fi both to 16ψ in cycle c + 16,
-and clears the drift word D.
+A COARSE result in cycle c + 16 sets F and the integral word Fi both to
+sat(F + step), with the word step of the stage S held in that cycle, and
+clears the drift word D. The shift of stage C truncates. The same cycle
+advances S from A to B or from B to C, and S stays at C for every later
+result, so the word is refined once per window of stage C until COARSE ends.
+S is a 2-bit register, and it is registered as A in every cycle in which
+mode(c) is not COARSE. A weak sum leaves S unchanged, so its stage runs again.
+
+When every block contributes, F holds the word of stage C from
+3 · 2^min(KC, 10) + 81 cycles after the first cycle of COARSE (3,153 cycles
+at KC 10). You should set the dwell of the FRQ step of the sequencer
+(``SEQ_STEP5``) to at least 3 · 2^min(KC, 10) + 200 cycles and never below
+1,000, so that the frame search starts with the word of stage C. That is
+3,272 cycles for 32QAM at KC 10.
 
 A TRACK result is turned into two steps in cycle c + 16 and added to the loop
 in cycle c + 17. The extra cycle keeps the clip and the shifts out of the
@@ -574,8 +645,8 @@ Saturated windows
 
 The clip does not act in the pull-in, where one corrupted reading moves the
 word by half the detector range and a burst across two windows by up to
-64,226 units. A window that holds a block with ADC saturation therefore gives
-no reading at all, in the pull-in and in the hold phase alike.
+64,226 units. A TRACK window that holds a block with ADC saturation therefore
+has its reading clipped in the pull-in as well.
 
 The block tag has no free bit, so the top level carries the flag on a delay
 line of fixed length beside the data. ``ing_sat_eq`` in cycle c is 1 when any
@@ -590,38 +661,73 @@ the equalizer taps each reach one block back and the interpolator two), and
 the pilot pair across blocks at P = 32 reaches one block further. Reset
 clears the delay line, so cycles before reset count as unsaturated.
 
-The flag of block t reaches the accumulator with its block sum, in cycle
-t + 12 for COARSE and t + 15 for TRACK. A window is tainted when the flag is
-set on any block that contributes to it, including the block that ends it.
-The taint is cleared with the accumulator and travels with the sum through
-the CORDIC. A weak sum gives no result whether it is tainted or not. A strong
-tainted sum gives the following result:
+The flag of block t reaches the accumulator with its block sums, in cycle
+t + 15. A window is tainted when the flag is set on any block that
+contributes to it, including the block that ends it. A block that arrives
+while the blank count runs is not added and does not taint the window. The
+taint is cleared with the accumulator and travels with the sum through the
+CORDIC. The taint changes only the TRACK results. A tainted TRACK result is
+taken like any other and advances the count n, but its reading is clip(r) in
+the pull-in as in the hold phase, with the bound B of the format:
 
-* COARSE: none. F, Fi and D keep their values, as after a weak sum.
-* TRACK: a result with r = 0, used if mode(c + 16) is TRACK as for any result.
-  Both steps s and d are therefore 0, so the update in cycle c + 17 is
-  Fi ← sat(Fi + (D >> 8)) and D keeps its value. The count of TRACK results n
-  does not advance.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
 
-The move of F caused by a tainted window is bounded as follows. With r = 0,
-s is 0 >> KP = 0 in the pull-in and clip(0) >> KI = 0 in the hold phase, and d
-is 0. The update then changes Fi by D >> 8, and the clamp sat can only shorten
-that move because Fi always lies inside its range. F takes the value of Fi one
-cycle later. A tainted window therefore moves F by at most abs(D >> 8), which
-is never more than 2,048 units, and a tainted COARSE window moves it by
-nothing. This
-is the drift term that every update applies anyway, so the loop coasts on its
-learnt drift through the burst. A COARSE result clears D and the pull-in does
-not learn it, so in the pull-in that follows acquisition a saturation burst
-across any number of windows leaves F exactly where it was. A burst across m
-tainted windows moves F by at most m abs(D >> 8) in total. The bound checker
-asserts abs(ΔFi) ≤ abs(D >> 8) in every update of a tainted result.
+   * - Step
+     - Pull-in (n < 8), tainted
+     - Hold (n ≥ 8), tainted or not
+   * - Frequency step s
+     - clip(r) >> KP
+     - clip(r) >> KI
+   * - Drift step d
+     - 0
+     - (clip(r) · 2^8) >> min(2 KI + 2, 31)
 
-Under a linear drift the lag behind the carrier grows during the burst only
-by the difference between the drift and the learnt D, because no window
-corrects it. If the ADC saturates in every window, the loop keeps coasting and
-the pull-in never ends, so you should keep the ADC input level clear of full
-scale.
+A COARSE result ignores the taint. An ADC loaded for a low quantization
+noise clips a noise peak now and then, and at the default gain of the test
+channel most windows hold a saturated block. A COARSE window that gave no
+result, or a TRACK window that gave no reading, would then stall the
+acquisition. The clip keeps every window useful and bounds only what a window
+can do.
+
+The move of F caused by a tainted pull-in window is bounded as follows. The
+clip holds the reading to -B ≤ clip(r) ≤ B - 1, so abs(s) ≤ B >> KP for every
+KP from 1 to log2 B. The update adds s and D >> 8 to Fi, and the clamp sat
+can only shorten that move because Fi always lies inside its range. F takes
+the value of Fi one cycle later. A tainted pull-in window therefore moves F by
+at most (B >> KP) + abs(D >> 8), and a COARSE result clears D and the pull-in
+does not learn it, so in the pull-in that follows acquisition the move is at
+most B >> KP. A saturation burst across two pull-in windows at KP = 1 then
+moves F by at most B, as listed below, against 64,226 units unclipped. The
+bound checker asserts abs(ΔFi) ≤ max(B >> shift, 1) + abs(D >> 8) in every
+update of a tainted result, with the shift of the row in use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Format
+     - One tainted pull-in window (KP = 1)
+     - Two tainted pull-in windows (KP = 1)
+   * - QPSK
+     - 16,384
+     - 32,768
+   * - 16QAM
+     - 8,192
+     - 16,384
+   * - 32QAM
+     - 4,096
+     - 8,192
+   * - 64QAM
+     - 2,048
+     - 4,096
+
+The move stays inside the range of 65,536 units of the tracking estimator
+from a residual of up to 32,767 units (QPSK), so the next reading cannot
+alias. When most windows are tainted the pull-in reads like the hold phase
+with the pull-in gain, which still halves any residual inside B at each
+update. A larger residual is then reduced by B >> KP per update.
 
 CORDIC
 ------
@@ -650,9 +756,10 @@ Reset
 -----
 
 ``rst_n`` clears θ, F, Fa, Fi, D, the pending TRACK steps, the accumulator,
-the block count, the count of TRACK results, the pending rescale of D, the
-registered mode (HOLD), the gains, the format and its pipeline, the level Lv
-with its accumulator, count and window edges, the taint of the window and its
-pipeline, and every tag flop in the pipeline. Data flops are not reset. An output block
+the block count, the blank count, the stage S (A), the count of TRACK
+results, the pending rescale of D, the registered mode (HOLD), the gains, the
+format and its pipeline, the level Lv with its accumulator, count and window
+edges, the taint of the window and its pipeline, and every tag flop in the
+pipeline. Data flops are not reset. An output block
 before the pipeline has filled carries the reset tag, which has TAG_VALID
 clear.
