@@ -280,7 +280,7 @@ module tb_freq;
   task automatic tick(input bit random_data);
     if (random_data) make_random_block();
     else make_block();
-    msl_freq_model_step(model, int'(rst_n), in_x, in_y, int'(eq_tag), 0, reg_stg_cfg,
+    msl_freq_model_step(model, int'(rst_n), in_x, in_y, int'(eq_tag), int'(ing_sat_eq), reg_stg_cfg,
                         int'(seq_frq_mode), model_x, model_y, model_tag, model_ph, model_est);
     // Let an asynchronous reset settle before sampling
     #1;
