@@ -23,6 +23,8 @@ extern "C" {
 #define MSL_W_TED 24
 #define MSL_W_FCORR 24
 #define MSL_W_EVM 32
+#define MSL_W_PEVM_CORR 14
+#define MSL_W_PEVM_POW 22
 #define MSL_W_LLR 4
 #define MSL_W_TPH 16
 #define MSL_W_SF 32
@@ -524,6 +526,7 @@ typedef struct {
   int eq_x[2 * MSL_P_MAX];
   int eq_y[2 * MSL_P_MAX];
   int eq_tag;
+  int ing_sat_eq;
   uint32_t reg_stg_cfg[MSL_CFG_WORDS];
   int seq_frq_mode;
 } msl_freq_in_t;
@@ -540,6 +543,7 @@ typedef struct msl_freq_model msl_freq_model_t;
 msl_freq_model_t *msl_freq_create(int p);
 void msl_freq_destroy(msl_freq_model_t *model);
 void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_out_t *out);
+int msl_freq_loop_state(const msl_freq_model_t *model, int *values);
 void msl_freq_peek(const msl_freq_model_t *model, int rst_n, msl_freq_out_t *out);
 
 /* Shared vectoring CORDIC, angle in units of 2^-18 turn */
@@ -617,6 +621,11 @@ typedef struct {
   int frm_align_dir;
   int frm_pilot_err;
   int frm_pilot_valid;
+  int frm_pevm_corr_x;
+  int frm_pevm_corr_y;
+  uint32_t frm_pevm_pow_x;
+  uint32_t frm_pevm_pow_y;
+  int frm_pevm_valid;
 } msl_frame_out_t;
 
 typedef struct msl_frame_model msl_frame_model_t;
@@ -702,6 +711,11 @@ typedef struct {
   int frm_align_dir;
   int frm_pilot_err;
   int frm_pilot_valid;
+  int frm_pevm_corr_x;
+  int frm_pevm_corr_y;
+  uint32_t frm_pevm_pow_x;
+  uint32_t frm_pevm_pow_y;
+  int frm_pevm_valid;
   int dmp_drop;
 } msl_ctrl_in_t;
 

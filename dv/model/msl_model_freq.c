@@ -33,6 +33,7 @@ typedef struct {
   int64_t x;
   int64_t y;
   int contribute;
+  int saturated;
 } frq_sum_t;
 
 /* Ring windows of the coarse estimator, as multiples of 1/32 of the measured symbol power. A
@@ -66,6 +67,7 @@ typedef struct {
   int valid;
   int mode;
   int angle;
+  int tainted;
 } frq_result_t;
 
 
@@ -77,6 +79,8 @@ struct msl_freq_model {
   int word_integral;
   int drift;
   int step_valid;
+  int step_tainted;
+  int step_pulling;
   int step;
   int drift_step;
   int track_updates;
@@ -85,6 +89,7 @@ struct msl_freq_model {
   int64_t acc_x;
   int64_t acc_y;
   int count;
+  int tainted;
   int blank;
   int stage;
   int kc;
@@ -310,7 +315,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   frq_windows_t coarse_windows, pilot_windows;
   int64_t power;
   int word_next, integral_next, updates_next, drift_next, stage_next;
-  int step_valid_next, step_next, drift_step_next;
+  int step_valid_next, step_next, drift_step_next, step_tainted_next, step_pulling_next;
 
   msl_freq_peek(model, in->rst_n, out);
   if (!in->rst_n) {
@@ -360,6 +365,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
       power += (int64_t)bus[2 * lane] * bus[2 * lane] + (int64_t)bus[2 * lane + 1] * bus[2 * lane + 1];
   }
   coarse.contribute = valid;
+  coarse.saturated = in->ing_sat_eq != 0;
   model->power_line[slot_level] = power;
   model->power_valid[slot_level] = valid;
 
@@ -379,6 +385,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     model->prev_out_pilot[pol][1] = bus[2 * MSL_SUB_LEN * (subs - 1) + 1];
   }
   track.contribute = valid && aligned;
+  track.saturated = in->ing_sat_eq != 0;
   model->prev_out_ok = valid && aligned;
 
   /* Accumulate the sum of the mode in force */
@@ -398,6 +405,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     model->acc_x = 0;
     model->acc_y = 0;
     model->count = 0;
+    model->tainted = 0;
     model->blank = 0;
   } else if (model->blank) {
     model->blank--;
@@ -406,14 +414,17 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
     model->acc_x += entering.x;
     model->acc_y += entering.y;
     model->count++;
+    model->tainted |= entering.saturated;
     if (model->count >= blocks) {
       frq_result_t *slot = &model->cordic_line[slot_cordic];
       slot->valid = sum_strong(model->acc_x, model->acc_y);
       slot->mode = model->mode;
       slot->angle = msl_cordic_angle(model->acc_x, model->acc_y, FRQ_CORDIC_ITERATIONS);
+      slot->tainted = model->tainted;
       model->acc_x = 0;
       model->acc_y = 0;
       model->count = 0;
+      model->tainted = 0;
       if (model->mode == MSL_FRQ_MODE_COARSE) model->blank = FRQ_COARSE_BLANK;
     }
   }
@@ -424,6 +435,8 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   integral_next = model->word_integral;
   drift_next = model->drift;
   step_valid_next = 0;
+  step_tainted_next = 0;
+  step_pulling_next = 0;
   step_next = 0;
   drift_step_next = 0;
   updates_next = model->mode == MSL_FRQ_MODE_TRACK ? model->track_updates : 0;
@@ -436,6 +449,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
       drift_next = clamp_drift((int64_t)model->drift + model->drift_step);
     }
   }
+  /* A TRACK window with a saturated block is clipped in the pull-in as well */
   if (result.valid && result.mode == model->mode) {
     if (result.mode == MSL_FRQ_MODE_COARSE) {
       word_next = clamp_word((int64_t)model->word + coarse_step(result.angle, model->stage, p));
@@ -447,8 +461,10 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
       int pulling = model->track_updates < FRQ_PULL_UPDATES;
       int drift_shift = 2 * model->ki + 2;
       if (drift_shift > FRQ_DRIFT_SHIFT_MAX) drift_shift = FRQ_DRIFT_SHIFT_MAX;
-      if (!pulling) r = clip_residual(r, model->fmt);
+      if (!pulling || result.tainted) r = clip_residual(r, model->fmt);
       step_valid_next = 1;
+      step_tainted_next = result.tainted;
+      step_pulling_next = pulling;
       step_next = r >> (pulling ? model->kp : model->ki);
       drift_step_next = pulling ? 0 : (int)(((int64_t)r * (1 << FRQ_DRIFT_FRACTION)) >> drift_shift);
       if (updates_next < FRQ_PULL_UPDATES) updates_next++;
@@ -466,6 +482,8 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   model->word_integral = integral_next;
   model->drift = drift_next;
   model->step_valid = step_valid_next;
+  model->step_tainted = step_tainted_next;
+  model->step_pulling = step_pulling_next;
   model->step = step_next;
   model->drift_step = drift_step_next;
   model->track_updates = updates_next;
@@ -494,6 +512,23 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   model->cycle++;
 }
 
+/* Loop state after the last step: mode, count of TRACK results, drift word, whether a TRACK
+   step is pending, comes from a tainted window and was taken in the pull-in, the word, and the
+   gains and format in use */
+int msl_freq_loop_state(const msl_freq_model_t *model, int *values) {
+  values[0] = model->mode;
+  values[1] = model->track_updates;
+  values[2] = model->drift;
+  values[3] = model->step_valid;
+  values[4] = model->step_tainted;
+  values[5] = model->word;
+  values[6] = model->step_pulling;
+  values[7] = model->kp;
+  values[8] = model->ki;
+  values[9] = model->fmt;
+  return 10;
+}
+
 /* DPI */
 #ifdef __cplusplus
 extern "C" {
@@ -502,7 +537,8 @@ extern "C" {
 void *msl_freq_model_new(int p) { return msl_freq_create(p); }
 
 void msl_freq_model_step(void *handle, int rst_n, const svOpenArrayHandle eq_x,
-                         const svOpenArrayHandle eq_y, int eq_tag, const svBitVecVal *reg_stg_cfg,
+                         const svOpenArrayHandle eq_y, int eq_tag, int ing_sat_eq,
+                         const svBitVecVal *reg_stg_cfg,
                          int seq_frq_mode, const svOpenArrayHandle frq_x,
                          const svOpenArrayHandle frq_y, int *frq_tag,
                          const svOpenArrayHandle frq_ph, int *frq_est) {
@@ -515,6 +551,7 @@ void msl_freq_model_step(void *handle, int rst_n, const svOpenArrayHandle eq_x,
   msl_dpi_get_ints(eq_x, in.eq_x, 2 * p);
   msl_dpi_get_ints(eq_y, in.eq_y, 2 * p);
   in.eq_tag = eq_tag;
+  in.ing_sat_eq = ing_sat_eq;
   msl_dpi_get_cfg(reg_stg_cfg, in.reg_stg_cfg);
   in.seq_frq_mode = seq_frq_mode;
   msl_freq_step(model, &in, &out);
