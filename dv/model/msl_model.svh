@@ -80,6 +80,8 @@ import "DPI-C" function void msl_demap_model_step(
     output int m_axis_tlast, output int dmp_drop);
 
 import "DPI-C" function chandle msl_ctrl_model_new(input int p);
+import "DPI-C" function void msl_ctrl_model_pevm(input chandle h, input int corr_x, input int corr_y,
+                                                input int pow_x, input int pow_y, input int valid);
 import "DPI-C" function void msl_ctrl_model_step(
     input chandle h, input int core_rst_n, input int core_iso, input int bus_rst_n,
     input int bus_iso, input int psel, input int penable, input int pwrite, input int paddr,

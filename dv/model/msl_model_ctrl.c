@@ -182,6 +182,9 @@ struct msl_ctrl_model {
   uint32_t pevm_num_acc;
   uint32_t pevm_num_done;
   uint32_t pevm_num_reg;
+
+  /* Pilot terms that the unit testbench drives for the next step */
+  msl_ctrl_in_t pevm_port;
 };
 
 static int ctrl_latency_cdc(int p) { return p == 128 ? 59 : p == 64 ? 53 : 47; }
@@ -1112,6 +1115,16 @@ extern "C" {
 
 void *msl_ctrl_model_new(int p) { return msl_ctrl_create(p); }
 
+/* Pilot sum ports of the next msl_ctrl_model_step, zero until set */
+void msl_ctrl_model_pevm(void *handle, int corr_x, int corr_y, int pow_x, int pow_y, int valid) {
+  msl_ctrl_model_t *model = (msl_ctrl_model_t *)handle;
+  model->pevm_port.frm_pevm_corr_x = corr_x;
+  model->pevm_port.frm_pevm_corr_y = corr_y;
+  model->pevm_port.frm_pevm_pow_x = (uint32_t)pow_x;
+  model->pevm_port.frm_pevm_pow_y = (uint32_t)pow_y;
+  model->pevm_port.frm_pevm_valid = valid;
+}
+
 void msl_ctrl_model_step(
     void *handle, int core_rst_n, int core_iso, int bus_rst_n, int bus_iso, int psel, int penable,
     int pwrite, int paddr, int pwdata, int pstrb, int pprot, int ing_valid, int ing_sat,
@@ -1132,6 +1145,11 @@ void msl_ctrl_model_step(
   int k;
 
   memset(&in, 0, sizeof(in));
+  in.frm_pevm_corr_x = model->pevm_port.frm_pevm_corr_x;
+  in.frm_pevm_corr_y = model->pevm_port.frm_pevm_corr_y;
+  in.frm_pevm_pow_x = model->pevm_port.frm_pevm_pow_x;
+  in.frm_pevm_pow_y = model->pevm_port.frm_pevm_pow_y;
+  in.frm_pevm_valid = model->pevm_port.frm_pevm_valid;
   in.core_rst_n = core_rst_n;
   in.core_iso = core_iso;
   in.bus_rst_n = bus_rst_n;

@@ -697,6 +697,8 @@ module tb_ctrl;
     bit [743:0] o_cfg;
     #1;
     if (cmodel != null) begin
+      msl_ctrl_model_pevm(cmodel, int'($signed(frm_pevm_corr_x)), int'($signed(frm_pevm_corr_y)),
+                          int'(frm_pevm_pow_x), int'(frm_pevm_pow_y), int'(frm_pevm_valid));
       msl_ctrl_model_step(cmodel, core_rst_n, core_iso, bus_rst_n, bus_iso, psel, penable, pwrite,
                           paddr, pwdata, pstrb, pprot, ing_valid, ing_sat, tim_range_err,
                           tim_status, cdc_bank_active, eq_tap_rdata, frq_est, cpr_evm_err_x,
