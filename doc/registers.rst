@@ -617,11 +617,11 @@ their own offsets, and bits 47:32 of X and Y share one word.
      - 15:0, 31:16
      - Bits 47:32 of the X and of the Y power sum
 
-The pilot-aided SNR uses the known pilots and no decisions, so it stays
-close to the Es/N0 of the channel at low Es/N0. Blocks with a pilot bit
-error after slip correction are left out, as the frame unit specification
-describes (section "Pilot sums"). With N from ``MON_PEVM_NUM``, the correlation sum C
-and the power sum W of one polarization, the pilot SNR is
+The pilot-aided SNR uses the known pilots and no decisions, so it follows
+the Es/N0 of the channel down to low Es/N0. Blocks with a pilot bit error
+after slip correction are left out, as the frame unit specification
+describes (section "Pilot sums"). With N from ``MON_PEVM_NUM``, the
+correlation sum C and the power sum W of one polarization, the pilot SNR is
 C^2 / (2NW - C^2). It estimates the pilot amplitude from the signal itself,
 so a gain error of the equalizer does not bias it. The pilot level differs
 from the mean payload energy Es in most formats, so you multiply the pilot
@@ -656,8 +656,8 @@ valid when N is not zero and 2NW is larger than C^2.
 Energies are in squared grid units. The spread of one reading (one standard
 deviation) is about 4.3 / sqrt(N) dB at high SNR and 5 / sqrt(N) dB at a
 pilot SNR of 8 dB, so an interval of 2,048 pilots per polarization keeps it
-near 0.1 dB. That is ``MON_INTERVAL`` = 2048 blocks at
-P = 32, 1024 in the small build and 512 in the large build.
+near 0.1 dB. That is ``MON_INTERVAL`` = 2048 blocks at P = 32, 1024 in the
+small build and 512 in the large build.
 
 Shadow settings
 ---------------
