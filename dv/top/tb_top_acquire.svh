@@ -346,6 +346,9 @@ task automatic run_acquire();
   void'($value$plusargs("kc=%d", acq_kc));
   void'($value$plusargs("sat_burst=%d", acq_sat_blocks));
   void'($value$plusargs("adc_gain=%f", acq_adc_gain));
+  // Default the frequency step dwell to the one that covers the three coarse stages
+  acq_frq_dwell = 3 * (1 << (acq_kc < 10 ? acq_kc : 10)) + 200;
+  if (acq_frq_dwell < 1000) acq_frq_dwell = 1000;
   void'($value$plusargs("frq_dwell=%d", acq_frq_dwell));
   if (acq_kc < 0 || acq_kc > 31 || acq_frq_dwell < 1 || acq_frq_dwell > 16383)
     finish(1'b0, "+kc or +frq_dwell out of its field");
