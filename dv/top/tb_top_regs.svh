@@ -1002,9 +1002,9 @@ task automatic snr_point(input int format, input real esn0_db);
   $display("[%0d] format %0d, Es/N0 %.1f dB: EVM SNR X %.2f dB, Y %.2f dB, ideal receiver %.2f dB",
            cycle, format, esn0_db, snr_x, snr_y, ideal);
 
-  // Every block of the interval is aligned once locked, so each adds its P/32 pilots
-  expect_that(pilot_words[0] == EVM_INTERVAL * (P / 32),
-              $sformatf("MON_PEVM_NUM reads %0d after an interval of %0d blocks, %0d expected",
+  // Each aligned block without a pilot bit error adds its P/32 pilots
+  expect_that(pilot_words[0] > 0 && pilot_words[0] <= EVM_INTERVAL * (P / 32),
+              $sformatf("MON_PEVM_NUM reads %0d after an interval of %0d blocks, at most %0d expected",
                         pilot_words[0], EVM_INTERVAL, EVM_INTERVAL * (P / 32)));
 
   // Pilot-aided Es/N0 against the channel's
