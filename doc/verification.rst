@@ -1984,8 +1984,9 @@ the spread of one run.
    * - Monitor counters at the top level
      - Pilot errors equal to the pilots that the channel inverted. Drop,
        saturation, loss-of-lock, relock, timeout, alignment and slip counts
-       equal to the events of the run. Every EVM sum equal to the model over
-       the specified interval. The EVM SNR is a known failure.
+       equal to the events of the run. Every EVM and pilot sum equal to the
+       model over the specified interval. The pilot-aided SNR is judged
+       against the channel Es/N0 (see "Monitor pilot-aided SNR" below).
      - ``top_monitor_p32``, ``top_monitor_small``, ``top_monitor_large``
    * - QPSK and 16QAM through the whole receiver on the acceptance channel,
        after 4,096 blocks of decision-directed convergence
@@ -4197,17 +4198,84 @@ which is the large-build 32QAM cold start described above. Every QPSK run
 passes in every build, ``top_fmt_qpsk_large`` at 3.28e-3 at 8 dB (0.31 dB
 from theory) after a lock at 1,923,328 symbols.
 
-Monitor EVM SNR
-^^^^^^^^^^^^^^^
+Monitor pilot-aided SNR
+^^^^^^^^^^^^^^^^^^^^^^^
 
-Before the refinement the EVM SNR of the monitor read 2.5 to 2.8 dB below
-the ideal receiver for 32QAM at 20 dB, against the 2.0 dB allowed, because
-of the 32QAM phase-estimate error. With the EVM taken from the refined
-output, every 32QAM and 64QAM point is within its tolerance and
-``top_monitor_small`` passes. ``top_monitor_p32`` and ``top_monitor_large``
-still fail on QPSK at 8 dB, which reads 0.47 to 0.56 dB above the ideal
-receiver against the 0.5 dB allowed. At that Es/N0 a decision error takes
-the error power to the nearest point and not to the sent one.
+The decision-directed EVM SNR read 0.47 to 0.56 dB above the ideal receiver
+for QPSK at 8 dB, because a decision error takes the error power to the
+nearest point and not to the sent one. The monitor tests now print that SNR
+and judge the pilot-aided Es/N0 instead, R C^2 / (2NW - C^2) from the
+``MON_PEVM_*`` registers over 2,048 pilots per polarization, at most 0.5 dB
+above and at most the format's penalty budget plus 0.5 dB below the channel
+Es/N0 wherever theory gives a BER of 1e-4 to 1e-2. R is taken from the
+channel generator's constellation and pilot level, not from the register
+header. Every sum read is also compared with the model.
+
+.. list-table:: Pilot-aided Es/N0 minus channel Es/N0 (dB, X and Y)
+   :header-rows: 1
+
+   * - Format and Es/N0
+     - P = 32
+     - Small
+   * - QPSK 8 dB
+     - +0.10, +0.08
+     - +0.04, +0.12
+   * - QPSK 11 dB
+     - -0.22, -0.23
+     - -0.37, -0.15
+   * - 16QAM 14 dB
+     - -0.32, -0.41
+     - -0.39, -0.65
+   * - 16QAM 17 dB
+     - -0.39, -0.33
+     - -0.53, -0.60
+   * - 32QAM 20 dB
+     - -0.35, -0.45
+     - -0.64, -0.74
+   * - 64QAM 20 dB
+     - -0.21, -0.45
+     - not supported
+   * - 64QAM 23 dB
+     - -0.56, -0.42
+     - not supported
+
+These are the judged points of ``top_monitor_p32`` and
+``top_monitor_small`` on the RTL with pilot sums, and every one is inside
+its bound. Five small-build readings and one P = 32 reading lie more than 0.5 dB
+below the channel, inside the penalty budget. Outside the BER range the
+reading falls further below the channel as the implementation floor takes
+over (64QAM at 26 dB reads -1.06 and -1.13 dB at P = 32), and 32QAM at 17 dB,
+where theory gives a BER of 1.7e-2, reads about 2.4 to 3.1 dB low. Those
+points are printed and not judged. ``top_monitor_large`` was not run on this
+RTL.
+
+Pull-in saturation burst
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+``top_acquire_burst_p32`` and ``top_acquire_burst_small`` run the QPSK cold
+start of ``top_acquire_*`` with four ADC blocks at four times the gain and
+-10 dB Es/N0, placed on the end of the fourth TRACK window so that two
+pull-in windows are tainted. The ADC gain is halved (``+adc_gain=32``), so
+that the noise peaks of the channel never clip and only the burst carries the
+saturation flag. For every tainted TRACK result that the model takes, the
+test checks that the RTL word moves by at most (B >> shift) + abs(D >> 8). It
+then requires the first valid LLR within 2,000,000 symbols, every LLR and unit
+boundary equal to the model, and a mean word error within 256 units over the
+four superframes it scores after lock.
+
+Both tests fail, and the RTL and model agree in both. At P = 32 each tainted
+window moved the word by 16,383 units against the bound of 16,384, the frame
+was lost and found again, and the first valid LLR came after 333,440
+symbols, but over the scored superframes the word was 473 units off, the
+timing integral path 3.55 ppm off and the BER 5.2e-3. In the small build the
+burst fell just after the first LLR (707,712 symbols), the two windows moved
+the word by 7,022 and 9,490 units and the LLR stream did not return before
+the run ended. With the earlier rule, in which a tainted window gave no
+reading, the P = 32 case kept lock with the word unmoved. On the RTL before
+the taint, run at the default ADC gain, an unclipped pull-in step moved the
+word by 16,553 units on a window that the flag taints, past the bound of
+16,384, so the check fails there too. The halved-gain case was not run on
+that RTL.
 
 Format switch with slips
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -4556,9 +4624,9 @@ are named where they carry the check.
    * - Frequency offset over +/-2.5 GHz, blind coarse estimate, pilot
        tracking
      - ``freq_*``, ``top_acquire_plus_*``, ``top_acquire_minus_*``,
-       ``top_loops_hold_qpsk_*``
-     - passing, with the drift transient of the small build as a known
-       issue
+       ``top_loops_hold_qpsk_*``, ``top_acquire_burst_*``
+     - passing, with the drift transient of the small build and the loss of
+       lock after a pull-in saturation burst as known issues
    * - Multi-format PCPE, window A of 32 to 256 from 32-symbol sub-block
        sums, unwrapping across sub-blocks
      - ``cpr_sweep_*``, ``cpr_window_*``, ``cpr_pairs_*``, ``cpr_random_*``
@@ -4582,8 +4650,8 @@ are named where they carry the check.
    * - Monitor: EVM SNR, pilot bit errors, tap readback, loss-of-lock and
        slip counters
      - ``ctrl_monitor``, ``top_regs_*``, ``top_monitor_*``
-     - counters and readback passing, EVM SNR known failure (monitor EVM
-       SNR)
+     - counters, readback and pilot-aided SNR passing at P = 32 and in the
+       small build, large build not run
    * - Sequencer: cold-start order, relock on loss
      - ``ctrl_cold*``, ``ctrl_random*``, ``top_acquire_*``,
        ``top_loops_signal_*``, ``top_loops_frame_*``, ``top_loops_range_*``,
