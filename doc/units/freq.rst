@@ -307,7 +307,9 @@ t is formed with the pairs of the stage S held in cycle t. The sum of the
 mode in force, mode(c), is the one used. In cycle c:
 
 1. If mode(c) is HOLD, or mode(c) differs from mode(c-1), the accumulator,
-   the block count and the blank count are cleared.
+   the block count and the blank count are cleared. When mode(c) is COARSE
+   and mode(c-1) is not, the blank count is loaded with 16 instead, and F,
+   Fi and D are cleared in the same cycle.
 2. Otherwise, if the blank count is not zero, it is decremented and no block
    is added.
 3. Otherwise a contributing block is added. When the count including this
@@ -321,7 +323,16 @@ mode in force, mode(c), is the one used. In cycle c:
 The blank count keeps the next stage clear of the old word. The first block
 derotated with a word set by a result in cycle c + 16 is block c + 18, and
 its sum reaches the accumulator in cycle c + 33, the first cycle after the
-32 blank cycles.
+32 blank cycles. In the same way the first block derotated with the word
+cleared on entry into COARSE in cycle c reaches the accumulator in cycle
+c + 17, after 16 blank cycles.
+
+Stage A measures the offset against the word in force, so the word is
+cleared on entry into COARSE. Stage A then always measures the absolute
+offset, which is at most 0.081 turn per symbol at 2.5 GHz in the small build
+and inside its range of 0.125. Without the clear, a relock after the carrier
+has moved by more than 2^21 units from the last word would alias in stage A
+and repeat the same alias in every retry.
 
 A sum passed to the CORDIC is strong when its index n (step 1 of the CORDIC
 below) is 10 or more. A weak sum gives no result. It sets no COARSE word,
@@ -336,6 +347,9 @@ less already rounds every pair product to zero.
 
 The CORDIC result ψ (below) of a strong sum passed in cycle c is ready in cycle
 c + 16 and is used only if mode(c + 16) equals the mode passed with the sum.
+A COARSE sum also carries the stage S of cycle c, and its result is used only
+if S in cycle c + 16 is still that stage. A result from before a short exit
+from COARSE therefore never moves the word with the step of another stage.
 
 A COARSE result in cycle c + 16 sets F and the integral word Fi both to
 sat(F + step), with the word step of the stage S held in that cycle, and
@@ -667,8 +681,10 @@ contributes to it, including the block that ends it. A block that arrives
 while the blank count runs is not added and does not taint the window. The
 taint is cleared with the accumulator and travels with the sum through the
 CORDIC. The taint changes only the TRACK results. A tainted TRACK result is
-taken like any other and advances the count n, but its reading is clip(r) in
-the pull-in as in the hold phase, with the bound B of the format:
+taken like any other and advances the count n, but its reading in the
+pull-in is clipped to the QPSK bound of 32,768 units in every format,
+written clip_T(r), which limits r to the range -32,768 to 32,767. The hold
+phase keeps the clip(r) of the format:
 
 .. list-table::
    :header-rows: 1
@@ -678,11 +694,18 @@ the pull-in as in the hold phase, with the bound B of the format:
      - Pull-in (n < 8), tainted
      - Hold (n ≥ 8), tainted or not
    * - Frequency step s
-     - clip(r) >> KP
+     - clip_T(r) >> KP
      - clip(r) >> KI
    * - Drift step d
      - 0
      - (clip(r) · 2^8) >> min(2 KI + 2, 31)
+
+The pull-in bound is the same for every format, because the stage C word
+can hand over a residual of up to 65,536 units, and a pull-in clipped to the
+bound of a dense format would remove only B >> KP of it per update. With the
+QPSK bound every tainted pull-in update at KP = 1 still removes up to 16,384
+units, so the eight pull-in updates bring any residual of the tracking
+range down as before.
 
 A COARSE result ignores the taint. An ADC loaded for a low quantization
 noise clips a noise peak now and then, and at the default gain of the test
@@ -692,42 +715,25 @@ acquisition. The clip keeps every window useful and bounds only what a window
 can do.
 
 The move of F caused by a tainted pull-in window is bounded as follows. The
-clip holds the reading to -B ≤ clip(r) ≤ B - 1, so abs(s) ≤ B >> KP for every
-KP from 1 to log2 B. The update adds s and D >> 8 to Fi, and the clamp sat
+clip holds the reading to -32,768 ≤ clip_T(r) ≤ 32,767, so abs(s) ≤ 32,768 >> KP
+for every KP. The update adds s and D >> 8 to Fi, and the clamp sat
 can only shorten that move because Fi always lies inside its range. F takes
 the value of Fi one cycle later. A tainted pull-in window therefore moves F by
-at most (B >> KP) + abs(D >> 8), and a COARSE result clears D and the pull-in
-does not learn it, so in the pull-in that follows acquisition the move is at
-most B >> KP. A saturation burst across two pull-in windows at KP = 1 then
-moves F by at most B, as listed below, against 64,226 units unclipped. The
-bound checker asserts abs(ΔFi) ≤ max(B >> shift, 1) + abs(D >> 8) in every
-update of a tainted result, with the shift of the row in use.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Format
-     - One tainted pull-in window (KP = 1)
-     - Two tainted pull-in windows (KP = 1)
-   * - QPSK
-     - 16,384
-     - 32,768
-   * - 16QAM
-     - 8,192
-     - 16,384
-   * - 32QAM
-     - 4,096
-     - 8,192
-   * - 64QAM
-     - 2,048
-     - 4,096
+at most (32,768 >> KP) + abs(D >> 8), and a COARSE result clears D and the
+pull-in does not learn it, so in the pull-in that follows acquisition the
+move is at most 32,768 >> KP. A saturation burst across two pull-in windows
+at KP = 1 then moves F by at most 32,768 units in every format, against
+64,226 units unclipped. In the hold phase a tainted window moves F by at most
+(B >> KI) + abs(D >> 8) like any other. The bound checker asserts
+abs(ΔFi) ≤ max(32,768 >> KP, 1) + abs(D >> 8) for every pull-in update of a
+tainted result and abs(ΔFi) ≤ max(B >> KI, 1) + abs(D >> 8) for every hold
+update.
 
 The move stays inside the range of 65,536 units of the tracking estimator
-from a residual of up to 32,767 units (QPSK), so the next reading cannot
-alias. When most windows are tainted the pull-in reads like the hold phase
-with the pull-in gain, which still halves any residual inside B at each
-update. A larger residual is then reduced by B >> KP per update.
+from a residual of up to 32,767 units, so the next reading cannot alias.
+When most windows are tainted the pull-in reads like the hold phase with the
+pull-in gain, which still halves any residual inside 32,768 units at each
+update. A larger residual is then reduced by 32,768 >> KP per update.
 
 CORDIC
 ------
