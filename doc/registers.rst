@@ -628,6 +628,15 @@ from the mean payload energy Es in most formats, so you multiply the pilot
 SNR by the ratio R below to get the Es/N0 of the payload. The reading is
 valid when N is not zero and 2NW is larger than C^2.
 
+Leaving out the blocks with a pilot error keeps only the pilots whose noise
+did not cross an axis, so at the lowest QPSK Es/N0 the reading is biased
+high, by about 0.25 dB at 8 dB and 0.39 dB at 7.3 dB. The same rule lowers N
+below the number of pilots in the interval, so you should set
+``MON_INTERVAL`` about 20% above the pilot count that the spread of the
+reading calls for. An interval that holds a format commit mixes two pilot
+levels and gives no valid reading. To measure the new format, write
+``MON_INTERVAL`` after ``IRQ_STATUS.COMMIT_DONE`` to restart the interval.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 25 25 25
