@@ -345,3 +345,72 @@ through it, and the plan's own review had raised the first row.
      - low
      - The specification gives 432 because the mask leaves only even parts.
      - ``cpr_limit_exact_p32``, ``msl_cpr_cov_sva``
+
+Coarse stages, saturation flag and pilot sums
+---------------------------------------------
+
+The coarse frequency estimate now runs in three stages of growing lag on the
+derotated output, an ADC saturation flag travels beside the data and clips the
+pull-in reading of a window that holds a saturated block, and the frame unit
+and the monitor gained pilot-aided EVM sums. A reviewer who had only the
+requirements and the changed design worked cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 35 27
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Small build, locked at +2.5 GHz (F near +1,365,000 units). The signal
+       is lost and returns at -2.5 GHz. Nothing cleared F, and the coarse
+       pairs are taken after derotation, so stage A saw a residual of
+       -2,730,700 units, past its range of 2^21, and stage C settled on an
+       alias 0.1875 turn per symbol from the carrier. Every retry repeated the
+       same three results, so the receiver never relocked.
+     - high
+     - F, Fi and D are cleared on entry into COARSE and the blank count is
+       loaded with 16, so stage A always measures the absolute offset.
+     - RELOCK_TEST
+   * - 64QAM at KC = 8 at the default ADC gain, where most windows hold a
+       saturated block, with a hand-over residual of 40,000 units. Every
+       tainted reading was clipped to 4,095, so each pull-in update removed
+       only 2,048 units and the hold loop then needed 118 updates (3.9 million
+       symbols at P = 128) to reach 256 units.
+     - medium
+     - A tainted pull-in reading is clipped to the QPSK bound of 32,768 in
+       every format. Two tainted windows still move F by at most 32,768 units,
+       and each pull-in update at KP = 1 removes up to 16,384 units.
+     - TAINT_TEST
+   * - Large build with ``MON_INTERVAL`` = 512. After 2^32 intervals (76
+       minutes) ``MON_EVM_COUNT`` stops at 2^32 - 1 like every ``MON_*``
+       counter, so the count read before and after the sums always matches,
+       and a read sequence that spans an interval copy passes the check.
+     - medium
+     - None yet, and listed. The count should wrap instead of saturating.
+     - none
+   * - QPSK at the BER 1e-2 point (7.33 dB). A pilot lands in a wrong
+       quadrant with probability 2.0%, so 15% of the large-build blocks are
+       left out and the pilots kept are those whose noise did not cross an
+       axis. The pilot SNR then reads 0.39 dB high, and ``MON_INTERVAL`` = 512
+       sums only about 1,740 pilots, below the 2,048 that the limit assumes.
+     - low
+     - The register specification states the bias and asks for an interval
+       20% longer. The bias is listed.
+     - ``top_monitor_p32`` and ``top_monitor_large`` (QPSK at 8 dB)
+   * - A commit from QPSK to 16QAM lands in the middle of a monitor interval
+       on a 20 dB channel. Half the pilots at each level read about 13 dB,
+       and no rule said which ratio R applies.
+     - low
+     - The register specification states that such an interval gives no
+       valid reading, and that you restart the interval by writing
+       ``MON_INTERVAL`` after ``IRQ_STATUS.COMMIT_DONE``.
+     - none, a documented rule
+   * - A stage-C sum is in the CORDIC when the mode leaves COARSE and returns
+       within 16 cycles. The mode matched, so the result was used, but S had
+       been registered as A, so F moved by 16ψ instead of ψ >> 1.
+     - low
+     - A COARSE sum carries its stage, and its result is used only if S is
+       still that stage.
+     - SHORT_EXIT_TEST
