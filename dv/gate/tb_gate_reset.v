@@ -6,6 +6,7 @@ module tb_gate_reset;
 
   localparam integer RESET_CYCLES = 6;
   localparam integer CHECK_CYCLES = 64;
+  localparam integer FLUSH_CYCLES = 32;
   localparam integer REPORT_LIMIT = 40;
 
   reg clk = 1'b0;
@@ -40,6 +41,7 @@ module tb_gate_reset;
 
       // Check from the second cycle of reset on
       if (cycle >= 2 - RESET_CYCLES) check_outputs;
+      if (cycle >= FLUSH_CYCLES) check_flushed;
       if (cycle == 0) $display("reset released, %0d unknown output samples in reset", unknown);
     end
 
