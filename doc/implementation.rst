@@ -1141,17 +1141,23 @@ Gate-level simulation
 ``make gate`` runs the synthesized netlists in simulation, outside CI. It
 synthesizes each unit of ``GATE_UNITS`` flat at P = 32 with ``syn/synth.tcl``,
 which keeps the port buses whole, so that a netlist can replace its unit in
-``msl_top``. The ASAP7 cell models are read in place
-from the platform's ``verilog/stdcell`` folder. Netlists and logs are written to
-``build/gate/``. To keep the netlists and FFT libraries of an earlier run, use
-``make gate GATE_FLAGS=--reuse``.
+``msl_top``. With ``--lanes`` in ``GATE_FLAGS``, each unit is synthesized by
+``syn/synth.py`` instead, as in ``make synth``. Every lane type is then a
+module of its own, synthesized once for each parameter set, and the unit
+netlist instantiates it. The ASAP7 cell models are read in place from the
+platform's ``verilog/stdcell`` folder. Netlists and logs are written to
+``build/gate/``, and the lane-by-lane netlists to ``build/gate/lanes/``. To
+keep the netlists and FFT libraries of an earlier run, add ``--reuse``.
 
-Each synthesis run is stopped after ``--synth-seconds`` processor seconds
+Each flat synthesis run is stopped after ``--synth-seconds`` processor seconds
 (1,800 by default) or twice that in wall time, and every synthesis and Icarus
-process is limited to ``--gigabytes`` of address space (10 by default). Both
-are passed in ``GATE_FLAGS``. A run that stops is reported as a failure with
-its times. The ``tb_top`` build compiles with ``GATE_JOBS`` jobs (2 by
-default), because one compile job of a netlist can take several GB.
+process is limited to ``--gigabytes`` of address space (10 by default). The
+Verilator and compiler processes of the ``tb_top`` build are stopped when
+their resident memory together passes ``--gigabytes``, because Verilator
+reserves far more address space than it uses. All of these are passed in
+``GATE_FLAGS``. A run that stops is reported as a failure with its times. The
+``tb_top`` build compiles with ``GATE_JOBS`` jobs (2 by default), because one
+compile job of a netlist can take several GB.
 
 Each netlist is first taken through reset in Icarus by
 ``dv/gate/tb_gate_reset.v``, where the PDK flop models start at X. The
@@ -1164,104 +1170,303 @@ control except the sample and symbol buses (``*_x``, ``*_y``, ``frq_ph``,
 arrives. A copy of the control netlist with every reset input tied high
 failed the check with 1,676 unknown output samples.
 
+Icarus elaborates every instance of a lane, so a lane-by-lane netlist needs as
+much memory as a flat one, about 11 KB per cell in the compile (2.1 GB for
+the 197,826 cells of the frame unit). A unit whose netlist with all of its
+lane instances is larger than ``--split-cells`` (500,000 by default) is
+therefore taken through reset in parts. The unit netlist runs first with the
+RTL of each lane in place of the lane netlist. The RTL is found in the
+``rtl/*`` folders as an Icarus library, and its registers start at X as well.
+Each lane netlist then runs alone, with the lanes below it, and is split the
+same way if it is still too large. A lane carries mostly datapath values that
+no reset clears, so every output of a lane is checked from 32 cycles after
+release, once the idle input has flushed its pipeline. Note that a lane that
+runs alone sees idle inputs and not the values that its unit drives during
+reset.
+
 ``top_e2e_p32`` is then built in Verilator with the ``GATE_TOP`` netlists in
 place of their RTL. Verilator 5.052 reads the PDK's sequential UDPs but
 evaluates them in the active region, so a flop fed by a cell flop took the
 new value at the same clock edge. The build therefore takes the PDK's
 combinational models and its ``dff.v``, plus ``dv/gate/asap7_flops.v`` for
-DFFASRHQNx1 and DFFHQx4. Checkers bound inside a replaced unit are left out,
+DFFASRHQNx1 and DFFHQx4. Each lane netlist is compiled once, as a
+hierarchical block. Checkers bound inside a replaced unit are left out,
 except ``msl_commit_travel_chk``, which sees only the ports of ``msl_ctrl``.
+A checker that reads a signal inside a replaced unit instance is left out as
+well (``msl_commit_chain_chk`` reads ``u_freq`` and ``u_demap``).
 
 Gate-level results
 ^^^^^^^^^^^^^^^^^^
 
-The table gives every unit at P = 32. Synthesis times are wall time on an
-8-core machine shared with other jobs at a load of 10 to 20, with the peak
-memory that Yosys reports.
+Every unit was synthesized lane by lane at P = 32 and taken through reset
+from X with ``--lanes``, and every run left reset with every control output
+known. Synthesis times are wall time of ``syn/synth.py``, which also times
+every module, on an 8-core machine shared with other jobs. The demapper,
+timing, carrier recovery and ingest units ran at two jobs and the others at
+one. The memory is that of the largest Yosys or OpenSTA run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, all instances
+     - Synthesis by lane
+     - Reset from X in Icarus
+     - ``top_e2e_p32``, Verilator
+   * - ``msl_ctrl``
+     - 17,219
+     - 5 modules, 180 s, 0.3 GB
+     - whole, pass, 27 control outputs, compile 3 s and 0.3 GB
+     - pass, with the frame and frequency netlists
+   * - ``msl_frame``
+     - 197,826
+     - 3 modules, 21 s, 0.3 GB
+     - whole, pass, 12 control outputs, compile 23 s and 2.1 GB
+     - pass, as above
+   * - ``msl_freq``
+     - 606,820
+     - 7 modules, 93 s, 0.3 GB
+     - in parts, pass, 2 control outputs
+     - pass, as above
+   * - ``msl_demap``
+     - 4,708,956
+     - 2 modules, 99 s, 0.6 GB
+     - in parts, pass, 4 control outputs
+     - not run, see below
+   * - ``msl_timing``
+     - 742,457
+     - 4 modules, 29 s, 0.3 GB
+     - in parts, pass, 4 control outputs
+     - not run
+   * - ``msl_cpr``
+     - 1,579,122
+     - 12 modules, 407 s, 2.9 GB
+     - in parts, pass, 3 control outputs
+     - not run
+   * - ``msl_ingest``
+     - 946,260
+     - 5 modules, 96 s, 0.4 GB
+     - in parts, pass, 2 control outputs
+     - not run
+   * - ``msl_equalizer``
+     - 8,902,843
+     - 5 modules, 783 s, 1.1 GB
+     - in parts, pass, 2 control outputs
+     - not run
+   * - ``msl_cdc``
+     - 4,886,029
+     - 135 modules, 926 s, 0.8 GB
+     - in parts, pass, 3 control outputs
+     - not run
+
+The next table gives the runs of the units that were taken through reset in
+parts. The unit's own netlist ran with the RTL of its lanes, and each lane
+netlist ran alone with the lanes below it. Every lane run checks every output
+from 32 cycles after release.
 
 .. list-table::
    :header-rows: 1
 
    * - Netlist
-     - Cells
-     - Flops
-     - Flat synthesis
-     - Reset from X, Icarus
-     - ``top_e2e_p32``, Verilator
-   * - ``msl_ctrl``
-     - 16,251
-     - 3,148
-     - 19 s, 0.3 GB
-     - pass, 27 control outputs
-     - pass, 94,488 payload bits without error, every LLR, APB read and unit boundary equal to the model, latency 125 cycles
-   * - ``msl_frame``
-     - 118,498
-     - 17,223
-     - 310 s, 7.1 GB
-     - pass, 12 control outputs
-     - pass together with ``msl_ctrl``, with the same figures
-   * - ``msl_freq``
-     - 598,298
-     - 31,821
-     - 867 s, 3.0 GB
-     - pass, 2 control outputs (``frq_tag``, ``frq_est``)
-     - not run
-   * - ``msl_ingest``
-     - 914,269
-     - 63,377
-     - 1,018 s, 5.2 GB
-     - not run, the Icarus compile was stopped by the system at 9.6 GB
-     - not run
-   * - ``msl_cpr``
-     -
-     -
-     - stopped unfinished after an hour
-     - not run
-     - not run
-   * - ``msl_timing``
-     -
-     -
-     - not run
-     - not run
-     - not run
-   * - ``msl_demap``
-     -
-     -
-     - not run
-     - not run
-     - not run
-   * - ``msl_equalizer``
-     -
-     -
-     - not run
-     - not run
-     - not run
-   * - ``msl_cdc``
-     -
-     -
-     - not run
-     - not run
-     - not run
+     - Instances
+     - Cells, with the lanes below
+     - Icarus compile
+     - Result
+   * - ``msl_freq_p32`` (``msl_freq``)
+     - 1
+     - 18,149 own, lanes in RTL
+     - 4 s, 0.3 GB
+     - pass, 2 control outputs
+   * - ``msl_cordic_cdd3e74a`` (``msl_cordic``)
+     - 1
+     - 4,747
+     - 1 s, 0.1 GB
+     - pass, every output known after the flush
+   * - ``msl_freq_lane_010d434b`` (``msl_freq_lane``)
+     - 32
+     - 8,163
+     - 1 s, 0.1 GB
+     - pass, every output known after the flush
+   * - ``msl_freq_pair_cd4bedf0`` (``msl_freq_pair``)
+     - 32
+     - 4,335
+     - 1 s, 0.1 GB
+     - pass, every output known after the flush
+   * - ``msl_freq_quartic_1738681f`` (``msl_freq_quartic``)
+     - 2
+     - 4,490
+     - 1 s, 0.1 GB
+     - pass, every output known after the flush
+   * - ``msl_freq_quartic_478b02c3`` (``msl_freq_quartic``)
+     - 32
+     - 5,469
+     - 1 s, 0.1 GB
+     - pass, every output known after the flush
+   * - ``msl_demap_p32`` (``msl_demap``)
+     - 1
+     - 19,676 own, lanes in RTL
+     - 3 s, 0.3 GB
+     - pass, 4 control outputs
+   * - ``msl_demap_llr_810a59f8`` (``msl_demap_llr``)
+     - 64
+     - 73,270
+     - 6 s, 0.7 GB
+     - pass, every output known after the flush
+   * - ``msl_timing_p32`` (``msl_timing``)
+     - 1
+     - 739 own, lanes in RTL
+     - 1 s, 0.0 GB
+     - pass, 4 control outputs
+   * - ``msl_tim_lane_5724d582`` (``msl_tim_lane``)
+     - 4
+     - 185,006
+     - 14 s, 1.8 GB
+     - pass, every output known after the flush
+   * - ``msl_tim_nco_d2a2341c`` (``msl_tim_nco``)
+     - 1
+     - 1,694
+     - 0 s, 0.0 GB
+     - pass, every output known after the flush
+   * - ``msl_cpr_p32`` (``msl_cpr``)
+     - 1
+     - 190,844 own, lanes in RTL
+     - 109 s, 2.2 GB
+     - pass, 3 control outputs
+   * - ``msl_cordic_07968537`` (``msl_cordic``)
+     - 4
+     - 3,107
+     - 1 s, 0.1 GB
+     - pass, every output known after the flush
+   * - ``msl_cpr_ctrl_c67aa24c`` (``msl_cpr_ctrl``)
+     - 1
+     - 70
+     - 0 s, 0.0 GB
+     - pass, every output known after the flush
+   * - ``msl_cpr_est_b0621858`` (``msl_cpr_est``)
+     - 2
+     - 180,426
+     - 11 s, 1.7 GB
+     - pass, every output known after the flush
+   * - ``msl_cpr_slicer_0baf3864`` (``msl_cpr_slicer``)
+     - 64
+     - 5,723
+     - 1 s, 0.1 GB
+     - pass, every output known after the flush
+   * - ``msl_cpr_window_07496458`` (``msl_cpr_window``)
+     - 4
+     - 2,564
+     - 0 s, 0.0 GB
+     - pass, every output known after the flush
+   * - ``msl_rotate_e66b7826`` (``msl_rotate``)
+     - 192
+     - 3,325
+     - 0 s, 0.1 GB
+     - pass, every output known after the flush
+   * - ``msl_ingest_p32`` (``msl_ingest``)
+     - 1
+     - 348 own, lanes in RTL
+     - 1 s, 0.1 GB
+     - pass, 2 control outputs
+   * - ``msl_ing_gs_81ff8d7c`` (``msl_ing_gs``)
+     - 2
+     - 153,488
+     - 12 s, 1.5 GB
+     - pass, every output known after the flush
+   * - ``msl_ing_lane_18438c9b`` (``msl_ing_lane``)
+     - 4
+     - 159,734
+     - 13 s, 1.5 GB
+     - pass, every output known after the flush
+   * - ``msl_equalizer_p32`` (``msl_equalizer``)
+     - 1
+     - 16,745 own, lanes in RTL
+     - 34 s, 0.5 GB
+     - pass, 2 control outputs
+   * - ``msl_eq_grad_cfc432c9`` (``msl_eq_grad``)
+     - 60
+     - 40,186
+     - 4 s, 0.5 GB
+     - pass, every output known after the flush
+   * - ``msl_eq_lane_6d6c3577`` (``msl_eq_lane``)
+     - 32
+     - 194,092
+     - 17 s, 2.1 GB
+     - pass, every output known after the flush
+   * - ``msl_eq_radius_error_e9be0226`` (``msl_eq_radius_error``)
+     - 32
+     - 2,635
+     - 0 s, 0.0 GB
+     - pass, every output known after the flush
+   * - ``msl_eq_tap_bank_b0e9c26f`` (``msl_eq_tap_bank``)
+     - 1
+     - 179,674
+     - 20 s, 2.1 GB
+     - pass, every output known after the flush
+   * - ``msl_cdc_p32`` (``msl_cdc``)
+     - 1
+     - 9,600 own, lanes in RTL
+     - 17 s, 0.4 GB
+     - pass, 3 control outputs
+   * - ``msl_cdc_cmul_50475d0b`` (``msl_cdc_cmul``)
+     - 256
+     - 4,478
+     - 1 s, 0.1 GB
+     - pass, every output known after the flush
+   * - ``msl_cdc_coef_50ec603c`` (``msl_cdc_coef``)
+     - 128
+     - 347
+     - 0 s, 0.0 GB
+     - pass, every output known after the flush
+   * - ``msl_cdc_round_a4b48923`` (``msl_cdc_round``)
+     - 128
+     - 82
+     - 0 s, 0.0 GB
+     - pass, every output known after the flush
+   * - ``msl_cdc_ted_7be87088`` (``msl_cdc_ted``)
+     - 1
+     - 143,599
+     - 18 s, 1.6 GB
+     - pass, every output known after the flush
+   * - ``msl_fft_core_0b76654c`` (``msl_fft_core``)
+     - 2
+     - 2 own, lanes in RTL
+     - 2 s, 0.1 GB
+     - pass, every output known after the flush
+   * - ``msl_fft_core_13175e6d`` (``msl_fft_core``)
+     - 2
+     - 2 own, lanes in RTL
+     - 1 s, 0.1 GB
+     - pass, every output known after the flush
+   * - 128 ``msl_fft_bfly`` variants
+     - 1,792
+     - 508 to 3,583 each
+     - at most 3 s, 0.2 GB
+     - pass, every output known after the flush
 
-Every netlist that was taken through reset left it with every control output
-known. ``make gate GATE_FLAGS=--reuse`` has been run end to end with the
-netlists in the table. Its ``tb_top`` build with the control netlist took
-463 s at two compile jobs and the test ran in 13 s. The build with the
-control and frame netlists (``GATE_TOP="ctrl frame"``) took 929 s and its test
-15 s. Both builds found most of the RTL objects already in the compiler
-cache, and a build from an empty cache took 3,077 s at one compile job. The checkers ``msl_frame_sva`` and
-``msl_frame_slip_chk`` were left out of that build. The frequency netlist was
-not tried at the top level, because it is five times the size of the frame
-netlist.
+``make gate GATE_UNITS=freq GATE_TOP="ctrl frame freq" GATE_JOBS=1
+GATE_FLAGS="--lanes --reuse --gigabytes 7"`` passed ``top_e2e_p32`` with the
+control, frame and frequency netlists in place of their RTL. It carried 94,488
+payload bits without error, and every LLR, APB read and unit boundary was
+equal to the model, with an ADC-to-LLR latency of 185 cycles. The build took
+1,371 s at one compile job, with the first Verilator pass at 2.9 GB
+resident, and the test
+ran in 19 s. The checkers ``msl_commit_chain_chk``, ``msl_frame_sva``,
+``msl_frame_slip_chk`` and ``msl_freq_sva`` were left out of that build.
 
-The ingest netlist has not been taken through reset, because the Icarus
-compile of its 914,269 cells grew past 9.6 GB and was stopped by the system
-when the machine ran out of memory. The carrier recovery, timing, demapper,
-equalizer and dispersion units have no flat netlist. A flat synthesis of the
-carrier recovery was stopped unfinished after an hour. The other four were not
-started, because their small-build totals above are four to seventeen times
-that of the ingest unit, so their netlists would need even more memory in
-Icarus than this machine had free.
+The demapper netlist has not run in ``top_e2e_p32``. With it in place,
+alone or with the control and frame netlists, Verilator passed 7 GB resident
+within 40 s of its first pass and was stopped, and a build with the control,
+frame, frequency and demapper netlists together was stopped at 15.6 GB. The
+cause was not found. The demapper lane alone took 1.5 GB in a Verilator lint
+run. The timing, carrier recovery, ingest, equalizer and
+dispersion netlists were not tried in ``top_e2e_p32`` for lack of time.
+
+Flat netlists had been run before. The flat control, frame and frequency
+netlists (16,251, 118,498 and 598,298 cells) passed the same reset check, and
+``top_e2e_p32`` passed with the flat control and frame netlists. The Icarus
+compile of the flat ingest netlist (914,269 cells) grew past 9.6 GB and was
+stopped, and a flat synthesis of the carrier recovery did not finish in an
+hour.
 
 Layout
 ------
