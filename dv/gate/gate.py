@@ -203,7 +203,10 @@ def reset_test(module, sources, out, gigabytes, rtl=False, lane=False):
     # Find the RTL of lanes that stand in for their netlists in the library folders
     library = []
     if rtl:
-        library = ["-I", "rtl/include", "-I", "rtl/include/p32", "-Y", ".v"]
+        library = ["-Y", ".v"]
+        for entry in flatten("rtl/msl_p32.f"):
+            if entry.startswith("+incdir+"):
+                library += ["-I", entry[len("+incdir+"):]]
         for folder in sorted(glob.glob(os.path.join(REPO, "rtl", "*", ""))):
             library += ["-y", folder]
     timer = ["/usr/bin/time", "-f", "measured %e s, %M KB"]
