@@ -1217,7 +1217,7 @@ one. The memory is that of the largest Yosys or OpenSTA run.
      - 17,219
      - 5 modules, 180 s, 0.3 GB
      - whole, pass, 27 control outputs, compile 3 s and 0.3 GB
-     - pass, with the frame and frequency netlists
+     - pass, with the frame, frequency and ingest netlists
    * - ``msl_frame``
      - 197,826
      - 3 modules, 21 s, 0.3 GB
@@ -1232,12 +1232,12 @@ one. The memory is that of the largest Yosys or OpenSTA run.
      - 4,708,956
      - 2 modules, 99 s, 0.6 GB
      - in parts, pass, 4 control outputs
-     - not run, see below
+     - not run, Verilator memory
    * - ``msl_timing``
      - 742,457
      - 4 modules, 29 s, 0.3 GB
      - in parts, pass, 4 control outputs
-     - not run
+     - not run, Verilator token limit
    * - ``msl_cpr``
      - 1,579,122
      - 12 modules, 407 s, 2.9 GB
@@ -1247,7 +1247,7 @@ one. The memory is that of the largest Yosys or OpenSTA run.
      - 946,260
      - 5 modules, 96 s, 0.4 GB
      - in parts, pass, 2 control outputs
-     - not run
+     - pass, as above
    * - ``msl_equalizer``
      - 8,902,843
      - 5 modules, 783 s, 1.1 GB
@@ -1443,23 +1443,31 @@ from 32 cycles after release.
      - at most 3 s, 0.2 GB
      - pass, every output known after the flush
 
-``make gate GATE_UNITS=freq GATE_TOP="ctrl frame freq" GATE_JOBS=1
-GATE_FLAGS="--lanes --reuse --gigabytes 7"`` passed ``top_e2e_p32`` with the
-control, frame and frequency netlists in place of their RTL. It carried 94,488
-payload bits without error, and every LLR, APB read and unit boundary was
-equal to the model, with an ADC-to-LLR latency of 185 cycles. The build took
-1,371 s at one compile job, with the first Verilator pass at 2.9 GB
-resident, and the test
-ran in 19 s. The checkers ``msl_commit_chain_chk``, ``msl_frame_sva``,
-``msl_frame_slip_chk`` and ``msl_freq_sva`` were left out of that build.
+``make gate GATE_UNITS=ctrl GATE_TOP="ctrl frame freq ingest" GATE_JOBS=1
+GATE_FLAGS="--lanes --reuse --gigabytes 8"`` passed ``top_e2e_p32`` with the
+control, frame, frequency and ingest netlists in place of their RTL. It
+carried 94,488 payload bits without error, and every LLR, APB read and unit
+boundary was equal to the model, with an ADC-to-LLR latency of 185 cycles.
+The build took 1,748 s at one compile job, with the first Verilator pass at
+5.8 GB resident, and the test ran in 40 s. The checkers
+``msl_commit_chain_chk``, ``msl_frame_sva``, ``msl_frame_slip_chk``,
+``msl_freq_sva`` and ``msl_ingest_sva`` were left out of that build. The same
+test passed before with the control, frame and frequency netlists alone
+(``GATE_TOP="ctrl frame freq"``), with the same figures, a build of 1,371 s
+and a first pass at 2.9 GB.
 
 The demapper netlist has not run in ``top_e2e_p32``. With it in place,
 alone or with the control and frame netlists, Verilator passed 7 GB resident
 within 40 s of its first pass and was stopped, and a build with the control,
 frame, frequency and demapper netlists together was stopped at 15.6 GB. The
 cause was not found. The demapper lane alone took 1.5 GB in a Verilator lint
-run. The timing, carrier recovery, ingest, equalizer and
-dispersion netlists were not tried in ``top_e2e_p32`` for lack of time.
+run.
+
+The timing netlist stopped the first Verilator pass with an error, because
+one assign of the ``msl_tim_lane`` netlist holds more than 40,000
+preprocessor tokens on one line, which is Verilator's limit.
+The carrier recovery, equalizer and dispersion netlists were not tried in
+``top_e2e_p32`` for lack of time.
 
 Flat netlists had been run before. The flat control, frame and frequency
 netlists (16,251, 118,498 and 598,298 cells) passed the same reset check, and
