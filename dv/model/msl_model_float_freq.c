@@ -43,6 +43,7 @@ struct msl_freq_float {
   int level_count;
   int count;
   int stage;
+  int mode_prev;
   double last_pilot[2][2];
   int last_ok;
 };
@@ -98,6 +99,14 @@ void msl_freq_float_block(msl_freq_float_t *model, int mode, int kc, int kp, int
   double sum_re = 0, sum_im = 0;
   int base = p / 2 < FRQF_BASE_MAX ? p / 2 : FRQF_BASE_MAX;
   int lane, pol, j, contribute = 0;
+
+  /* Clear the words on entry into COARSE, so stage A measures the absolute offset */
+  if (mode == MSL_FRQ_MODE_COARSE && model->mode_prev != MSL_FRQ_MODE_COARSE) {
+    model->word = 0.0;
+    model->integral = 0.0;
+    model->drift = 0.0;
+  }
+  model->mode_prev = mode;
 
   for (lane = 0; lane < p; lane++) {
     double phase = model->theta + lane * model->word;

@@ -25,6 +25,8 @@
 #define FRQ_COARSE_BASE_MAX 32
 #define FRQ_COARSE_LAG_B 4
 #define FRQ_COARSE_BLANK 32
+#define FRQ_ENTRY_BLANK 16
+#define FRQ_PULL_BOUND 32768
 
 /* Stages of the coarse estimate, by growing lag */
 enum { FRQ_STAGE_A, FRQ_STAGE_B, FRQ_STAGE_C };
@@ -68,6 +70,7 @@ typedef struct {
   int mode;
   int angle;
   int tainted;
+  int stage;
 } frq_result_t;
 
 
@@ -294,9 +297,8 @@ static int rescale_drift(int drift, int change) {
   return clamp_drift((int64_t)drift * ((int64_t)1 << change));
 }
 
-/* Clip a hold residual to the bound of its format */
-static int clip_residual(int r, int fmt) {
-  int bound = 1 << (15 - fmt);
+/* Clip a residual to a bound */
+static int clip_residual(int r, int bound) {
   if (r > bound - 1) return bound - 1;
   if (r < -bound) return -bound;
   return r;
@@ -316,6 +318,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
   int64_t power;
   int word_next, integral_next, updates_next, drift_next, stage_next;
   int step_valid_next, step_next, drift_step_next, step_tainted_next, step_pulling_next;
+  int entry;
 
   msl_freq_peek(model, in->rst_n, out);
   if (!in->rst_n) {
@@ -400,13 +403,14 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
 
   result = model->cordic_line[slot_cordic];
   memset(&model->cordic_line[slot_cordic], 0, sizeof(frq_result_t));
+  entry = model->mode == MSL_FRQ_MODE_COARSE && model->mode_prev != MSL_FRQ_MODE_COARSE;
   if ((model->mode != MSL_FRQ_MODE_COARSE && model->mode != MSL_FRQ_MODE_TRACK) ||
       model->mode != model->mode_prev) {
     model->acc_x = 0;
     model->acc_y = 0;
     model->count = 0;
     model->tainted = 0;
-    model->blank = 0;
+    model->blank = entry ? FRQ_ENTRY_BLANK : 0;
   } else if (model->blank) {
     model->blank--;
   } else if (entering.contribute) {
@@ -421,6 +425,7 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
       slot->mode = model->mode;
       slot->angle = msl_cordic_angle(model->acc_x, model->acc_y, FRQ_CORDIC_ITERATIONS);
       slot->tainted = model->tainted;
+      slot->stage = model->stage;
       model->acc_x = 0;
       model->acc_y = 0;
       model->count = 0;
@@ -449,7 +454,20 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
       drift_next = clamp_drift((int64_t)model->drift + model->drift_step);
     }
   }
-  /* A TRACK window with a saturated block is clipped in the pull-in as well */
+  /* Clear the words on entry into COARSE. The entry clear wins over a COARSE result that is
+     ready in the same cycle, and that result is dropped with S left at A. */
+  if (entry) {
+    word_next = 0;
+    integral_next = 0;
+    drift_next = 0;
+  }
+
+  /* Drop a COARSE result whose stage has changed since its sum was passed */
+  if (result.valid && result.mode == MSL_FRQ_MODE_COARSE &&
+      (entry || result.stage != model->stage))
+    result.valid = 0;
+
+  /* A tainted TRACK window is clipped to the QPSK bound in the pull-in */
   if (result.valid && result.mode == model->mode) {
     if (result.mode == MSL_FRQ_MODE_COARSE) {
       word_next = clamp_word((int64_t)model->word + coarse_step(result.angle, model->stage, p));
@@ -461,7 +479,10 @@ void msl_freq_step(msl_freq_model_t *model, const msl_freq_in_t *in, msl_freq_ou
       int pulling = model->track_updates < FRQ_PULL_UPDATES;
       int drift_shift = 2 * model->ki + 2;
       if (drift_shift > FRQ_DRIFT_SHIFT_MAX) drift_shift = FRQ_DRIFT_SHIFT_MAX;
-      if (!pulling || result.tainted) r = clip_residual(r, model->fmt);
+      if (!pulling)
+        r = clip_residual(r, 1 << (15 - model->fmt));
+      else if (result.tainted)
+        r = clip_residual(r, FRQ_PULL_BOUND);
       step_valid_next = 1;
       step_tainted_next = result.tainted;
       step_pulling_next = pulling;
