@@ -570,6 +570,198 @@ module tb_freq;
     end
   endtask
 
+
+  // Coarse stage timing, counted from the first cycle of COARSE with every block contributing
+  localparam int ENTRY_BLANK = 16;
+  localparam int COARSE_BLANK = 32;
+  localparam int CORDIC_DELAY = 16;
+  localparam int SHORT_EXIT_DELAY = 2;
+  localparam int SHORT_EXIT_LENGTH = 3;
+  localparam real COARSE_TOLERANCE = 1.0e-3;
+
+  // First cycle of COARSE, one cycle after the mode input changes
+  longint coarse_start;
+
+  // Run COARSE for a number of cycles from HOLD and report the word
+  task automatic run_coarse(input int cycles, input string label);
+    seq_frq_mode = FRQ_MODE_COARSE;
+    coarse_start = cycle + 1;
+    for (int b = 0; b < cycles; b++) begin
+      if (b % 100 == 0) $display("%s block %0d, frq_est %0d", label, b, $signed(frq_est));
+      tick(0);
+    end
+  endtask
+
+  // Check the word against the carrier
+  task automatic check_word(input real target, input real limit, input string label);
+    estimate = real'($signed(frq_est)) / 16777216.0;
+    $display("%s estimate %f cycles per symbol, offset %f", label, estimate, target);
+    if (estimate - target > limit || target - estimate > limit) begin
+      errors++;
+      $display("%s estimate off by more than %f", label, limit);
+    end
+  endtask
+
+  // Lock at one edge of the range, move the carrier to the other edge, then HOLD and COARSE again
+  task automatic run_relock();
+    set_gains(4, 2, 2);
+    eq_tag = '0;
+    eq_tag[TAG_VALID]  = 1'b1;
+    eq_tag[TAG_COMMIT] = 1'b1;
+    tick(0);
+    eq_tag[TAG_COMMIT] = 1'b0;
+    run_coarse(400, "first lock");
+    check_word(offset, COARSE_TOLERANCE, "first lock");
+
+    // Move the carrier across the range while the loop holds
+    seq_frq_mode = FRQ_MODE_HOLD;
+    repeat (40) tick(0);
+    offset = -offset;
+    $display("carrier moved to %f cycles per symbol, frq_est %0d", offset, $signed(frq_est));
+    repeat (40) tick(0);
+
+    // Relock from the word left at the old edge
+    run_coarse(400, "relock");
+    check_word(offset, COARSE_TOLERANCE, "relock");
+  endtask
+
+  // Leave COARSE for a few cycles while the stage C sum is in the CORDIC, then check that its
+  // result never reaches the word after the return
+  task automatic run_short_exit();
+    int  window;
+    longint passed;
+    longint reentry;
+    longint stage_a_move;
+    longint stage_b_move;
+    int  last;
+    int  moves;
+    set_gains(4, 2, 2);
+    window = 1 << 4;
+    eq_tag = '0;
+    eq_tag[TAG_VALID]  = 1'b1;
+    eq_tag[TAG_COMMIT] = 1'b1;
+    tick(0);
+    eq_tag[TAG_COMMIT] = 1'b0;
+
+    // Run stages A and B and pass the stage C sum
+    seq_frq_mode = FRQ_MODE_COARSE;
+    coarse_start = cycle + 1;
+    passed = coarse_start + ENTRY_BLANK + 3 * window + 2 * COARSE_BLANK;
+    stage_a_move = -1;
+    stage_b_move = -1;
+    last = $signed(frq_est);
+    while (cycle < passed + SHORT_EXIT_DELAY) begin
+      tick(0);
+      if ($signed(frq_est) != last) begin
+        if (stage_a_move < 0) stage_a_move = cycle;
+        else if (stage_b_move < 0) stage_b_move = cycle;
+        last = $signed(frq_est);
+      end
+    end
+
+    // Check the stage timing that the case relies on
+    $display("stage A word in cycle %0d, stage B word in cycle %0d, expected %0d and %0d",
+             stage_a_move, stage_b_move, coarse_start + ENTRY_BLANK + window + CORDIC_DELAY + 1,
+             coarse_start + ENTRY_BLANK + 2 * window + COARSE_BLANK + CORDIC_DELAY + 1);
+    if (stage_a_move != coarse_start + ENTRY_BLANK + window + CORDIC_DELAY + 1 ||
+        stage_b_move != coarse_start + ENTRY_BLANK + 2 * window + COARSE_BLANK + CORDIC_DELAY + 1)
+    begin
+      errors++;
+      $display("coarse stages not at the cycles of the specification");
+    end
+    $display("stage C sum passed in cycle %0d, frq_est %0d after stage B", passed,
+             $signed(frq_est));
+    check_word(offset, 4.0 * COARSE_TOLERANCE, "stage B");
+
+    // Leave COARSE and come back before the stage C result is ready
+    seq_frq_mode = FRQ_MODE_HOLD;
+    repeat (SHORT_EXIT_LENGTH) tick(0);
+    seq_frq_mode = FRQ_MODE_COARSE;
+    reentry = cycle + 1;
+    $display("COARSE entered again in cycle %0d, stage C result due in cycle %0d", reentry,
+             passed + CORDIC_DELAY);
+    if (reentry >= passed + CORDIC_DELAY) begin
+      errors++;
+      $display("return to COARSE too late for the case");
+    end
+
+    // Hold the cleared word until the first stage A result of the new entry
+    moves = 0;
+    repeat (2) tick(0);
+    while (cycle <= reentry + ENTRY_BLANK + window + CORDIC_DELAY) begin
+      if ($signed(frq_est) != 0) moves++;
+      tick(0);
+    end
+    $display("%0d cycles with a nonzero word before the first stage A result", moves);
+    if (moves != 0) begin
+      errors++;
+      $display("word moved before the first result of the new entry");
+    end
+
+    // Finish the three stages of the new entry
+    while (cycle < reentry + 400) tick(0);
+    check_word(offset, COARSE_TOLERANCE, "after the short exit");
+  endtask
+
+  // Pull in from a zero word with every TRACK window tainted by a saturated block
+  task automatic run_tainted_pull();
+    int update_blocks;
+    int last;
+    int first_move;
+    int update;
+    int pull_bound;
+    real residual_units;
+    update_blocks = 1 << DRIFT_KC;
+    pull_bound = 32768 >> DRIFT_KP;
+    residual_units = offset * 16777216.0;
+    set_gains(DRIFT_KC, DRIFT_KP, DRIFT_KI);
+    reg_stg_cfg[CFG_FMT_LSB+:2] = 2'(symbol_format);
+    eq_tag = '0;
+    eq_tag[TAG_VALID]   = 1'b1;
+    eq_tag[TAG_ALIGNED] = 1'b1;
+    eq_tag[TAG_COMMIT]  = 1'b1;
+    tick(0);
+    eq_tag[TAG_COMMIT] = 1'b0;
+    ing_sat_eq = 1'b1;
+    seq_frq_mode = FRQ_MODE_TRACK;
+    $display("tainted pull-in, %s, residual %.0f units", format_name, residual_units);
+
+    // Record the move of every update
+    last = $signed(frq_est);
+    first_move = 0;
+    update = 0;
+    for (int b = 0; b < 24 * update_blocks; b++) begin
+      tick(0);
+      if ($signed(frq_est) != last) begin
+        if (update < 10)
+          $display("update %0d, frq_est %0d, move %0d", update, $signed(frq_est),
+                   $signed(frq_est) - last);
+        if (update == 0) first_move = $signed(frq_est) - last;
+        update++;
+        last = $signed(frq_est);
+      end
+    end
+
+    // The first move is the residual clipped to the QPSK bound and shifted by KP
+    expected = residual_units >= 32767.0 ? real'(32767 >> DRIFT_KP) : residual_units / 2.0;
+    $display("first move %0d, expected %.0f, bound %0d", first_move, expected, pull_bound);
+    if (first_move > pull_bound || -first_move > pull_bound) begin
+      errors++;
+      $display("first move above the pull-in bound");
+    end
+    if (residual_units >= 32767.0 && first_move != 32767 >> DRIFT_KP) begin
+      errors++;
+      $display("first move is not the clipped step");
+    end
+    if (residual_units < 32767.0 &&
+        (real'(first_move) - expected > 64.0 || expected - real'(first_move) > 64.0)) begin
+      errors++;
+      $display("first move differs from the unclipped step");
+    end
+    ing_sat_eq = 1'b0;
+    check_word(offset, 2.0e-5, "tainted pull-in");
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
@@ -609,7 +801,7 @@ module tb_freq;
     if (esn0_db >= 0.0)
       noise = grid * level_gain *
           $sqrt(real'(format_energy(symbol_format)) / (2.0 * (10.0 ** (esn0_db / 10.0))));
-    qpsk_pilots = test_name == "wander";
+    qpsk_pilots = test_name == "wander" || test_name == "tainted_pull";
     model = msl_freq_model_new(P);
     $display("tb_freq: P = %0d, test %s, seed %0d, offset %f, %s at gain %f", P, test_name, seed,
              offset, format_name, level_gain);
@@ -623,6 +815,12 @@ module tb_freq;
 
     if (test_name == "wander") begin
       run_wander();
+    end else if (test_name == "relock") begin
+      run_relock();
+    end else if (test_name == "short_exit") begin
+      run_short_exit();
+    end else if (test_name == "tainted_pull") begin
+      run_tainted_pull();
     end else if (test_name == "random") begin
       // Random tags, modes and gains, checked against the model
       blocks = 6000;
