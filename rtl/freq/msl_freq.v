@@ -43,6 +43,7 @@ module msl_freq (
   localparam integer STRONG_BIT = 10;
   localparam integer W_BLANK = 6;
   localparam [W_BLANK-1:0] BLANK_CYCLES = 6'd32;
+  localparam [W_BLANK-1:0] ENTRY_BLANK_CYCLES = 6'd16;
 
   input wire clk;
   input wire rst_n;
@@ -101,6 +102,7 @@ module msl_freq (
   wire signed [W_BLOCK-1:0] frq_track_re;
   wire signed [W_BLOCK-1:0] frq_track_im;
   wire frq_mode_estimating;
+  wire frq_coarse_entry;
   wire frq_contribute;
   reg frq_taint;
   wire signed [W_BLOCK-1:0] frq_block_re;
@@ -116,10 +118,13 @@ module msl_freq (
   reg signed [W_ACC-1:0] frq_dump_im;
   reg [CORDIC_DELAY:0] frq_result_valid;
   reg [2*CORDIC_DELAY+1:0] frq_result_mode;
+  reg [W_FRQ_STAGE*(CORDIC_DELAY+1)-1:0] frq_result_stage;
   reg [CORDIC_DELAY:0] frq_result_taint;
   wire signed [W_ANG-1:0] frq_angle;
   wire frq_result_taken;
   wire [1:0] frq_result_mode_out;
+  wire [W_FRQ_STAGE-1:0] frq_result_stage_out;
+  wire frq_result_current;
   wire [W_GAIN-1:0] frq_kc_loaded;
   wire [W_GAIN-1:0] frq_kc_loaded_used;
   wire [W_ACC-1:STRONG_BIT] frq_dump_magnitude;
@@ -407,6 +412,7 @@ module msl_freq (
 
   assign frq_mode_estimating = (frq_mode == FRQ_MODE_COARSE || frq_mode == FRQ_MODE_TRACK) &&
       (frq_mode == frq_mode_prev);
+  assign frq_coarse_entry = (frq_mode == FRQ_MODE_COARSE) && (frq_mode_prev != FRQ_MODE_COARSE);
   assign frq_contribute = frq_tag_pipe[STAGE_TRACK][TAG_VALID] &&
       (frq_mode == FRQ_MODE_COARSE || frq_tag_pipe[STAGE_TRACK][TAG_ALIGNED]);
   assign frq_block_re = (frq_mode == FRQ_MODE_COARSE) ? frq_coarse_re : frq_track_re;
@@ -425,6 +431,7 @@ module msl_freq (
       frq_blank <= {W_BLANK{1'b0}};
       frq_result_valid[0] <= 1'b0;
       frq_result_mode[1:0] <= FRQ_MODE_HOLD;
+      frq_result_stage[W_FRQ_STAGE-1:0] <= FRQ_STAGE_A;
       frq_result_taint[0] <= 1'b0;
     end else begin
       frq_result_valid[0] <= 1'b0;
@@ -433,7 +440,8 @@ module msl_freq (
         frq_acc_im <= {W_ACC{1'b0}};
         frq_count  <= {W_COUNT{1'b0}};
         frq_taint  <= 1'b0;
-        frq_blank  <= {W_BLANK{1'b0}};
+        // Keep the blocks of the old word out of stage A
+        frq_blank  <= frq_coarse_entry ? ENTRY_BLANK_CYCLES : {W_BLANK{1'b0}};
       end else if (frq_blank != {W_BLANK{1'b0}}) begin
         frq_blank <= frq_blank - 1'b1;
       end else if (frq_contribute) begin
@@ -444,6 +452,7 @@ module msl_freq (
           frq_taint <= 1'b0;
           frq_result_valid[0] <= 1'b1;
           frq_result_mode[1:0] <= frq_mode;
+          frq_result_stage[W_FRQ_STAGE-1:0] <= frq_stage;
           frq_result_taint[0] <= frq_taint || frq_sat_pipe[STAGE_TRACK];
           // Keep the blocks of the old word out of the next coarse stage
           if (frq_mode == FRQ_MODE_COARSE) frq_blank <= BLANK_CYCLES;
@@ -484,17 +493,28 @@ module msl_freq (
     if (!rst_n) begin
       frq_result_valid[CORDIC_DELAY:1] <= {CORDIC_DELAY{1'b0}};
       frq_result_mode[2*CORDIC_DELAY+1:2] <= {(2 * CORDIC_DELAY) {1'b0}};
+      frq_result_stage[W_FRQ_STAGE*(CORDIC_DELAY+1)-1:W_FRQ_STAGE] <=
+          {(W_FRQ_STAGE * CORDIC_DELAY) {1'b0}};
       frq_result_taint[CORDIC_DELAY:1] <= {CORDIC_DELAY{1'b0}};
     end else begin
       frq_result_valid[1] <= frq_result_valid[0] && frq_dump_strong;
       frq_result_valid[CORDIC_DELAY:2] <= frq_result_valid[CORDIC_DELAY-1:1];
       frq_result_mode[2*CORDIC_DELAY+1:2] <= frq_result_mode[2*CORDIC_DELAY-1:0];
+      frq_result_stage[W_FRQ_STAGE*(CORDIC_DELAY+1)-1:W_FRQ_STAGE] <=
+          frq_result_stage[W_FRQ_STAGE*CORDIC_DELAY-1:0];
       frq_result_taint[CORDIC_DELAY:1] <= frq_result_taint[CORDIC_DELAY-1:0];
     end
   end
 
   assign frq_result_mode_out = frq_result_mode[2*CORDIC_DELAY+:2];
-  assign frq_result_taken = frq_result_valid[CORDIC_DELAY] && (frq_result_mode_out == frq_mode);
+  assign frq_result_stage_out = frq_result_stage[W_FRQ_STAGE*CORDIC_DELAY+:W_FRQ_STAGE];
+
+  // Take a COARSE result only in its own stage. The word clear on entry into COARSE wins over a
+  // result of the same cycle, which is then dropped and leaves the stage at A.
+  assign frq_result_current = (frq_result_mode_out != FRQ_MODE_COARSE) ||
+      (!frq_coarse_entry && (frq_result_stage_out == frq_stage));
+  assign frq_result_taken = frq_result_valid[CORDIC_DELAY] &&
+      (frq_result_mode_out == frq_mode) && frq_result_current;
 
   // Loop filter and tracking steps
   msl_freq_track u_track (
@@ -508,6 +528,7 @@ module msl_freq (
       .ki            (frq_ki),
       .format        (frq_format),
       .mode          (frq_mode),
+      .coarse_entry  (frq_coarse_entry),
       .result_taken  (frq_result_taken),
       .result_tainted(frq_result_taint[CORDIC_DELAY]),
       .angle         (frq_angle),

@@ -11,6 +11,7 @@ module msl_freq_track (
     ki,
     format,
     mode,
+    coarse_entry,
     result_taken,
     result_tainted,
     angle,
@@ -58,6 +59,7 @@ module msl_freq_track (
   input wire [W_GAIN-1:0] ki;
   input wire [W_FMT-1:0] format;
   input wire [1:0] mode;
+  input wire coarse_entry;
   input wire result_taken;
   input wire result_tainted;
   input wire [W_ANG-1:0] angle;
@@ -74,7 +76,7 @@ module msl_freq_track (
     end
   endfunction
 
-  // Clip a hold residual to the bound of its format
+  // Clip a residual to the bound of a format
   function automatic [W_RES-1:0] residual_clip;
     input [W_RES-1:0] value;
     input [W_FMT-1:0] fmt;
@@ -132,9 +134,11 @@ module msl_freq_track (
   reg signed [W_KC_CHANGE-1:0] kc_change;
   reg [W_KC_CHANGE-1:0] kc_magnitude;
   wire signed [W_RES-1:0] residual;
+  wire signed [W_RES-1:0] residual_clipped;
   wire signed [W_RES-1:0] loop_error;
   wire signed [W_NCO:0] residual_wide;
   wire pulling;
+  wire [W_FMT-1:0] clip_format;
   wire [W_GAIN-1:0] shift;
   wire signed [W_NCO:0] integral_step;
   wire signed [W_DRIFT_STEP-1:0] drift_error;
@@ -169,7 +173,9 @@ module msl_freq_track (
   // Form the steps of a result
   assign residual = angle[W_ANG-1:1];
   assign pulling = pull_count < PULL_UPDATES;
-  assign loop_error = (pulling && !result_tainted) ? residual : residual_clip(residual, format);
+  assign clip_format = pulling ? FMT_QPSK : format;
+  assign residual_clipped = residual_clip(residual, clip_format);
+  assign loop_error = (pulling && !result_tainted) ? residual : residual_clipped;
   assign residual_wide = {{(W_NCO + 2 - W_ANG) {loop_error[W_ANG-2]}}, loop_error};
   assign shift = pulling ? kp : ki;
   assign integral_step = residual_wide >>> shift;
@@ -208,7 +214,7 @@ module msl_freq_track (
   always @(*) begin
     drift_updated = drift;
     if (mode == FRQ_MODE_COARSE) begin
-      if (result_taken) drift_updated = {W_DRIFT{1'b0}};
+      if (coarse_entry || result_taken) drift_updated = {W_DRIFT{1'b0}};
     end else if (mode == FRQ_MODE_TRACK) begin
       if (step_valid) drift_updated = drift_clamp(drift_sum);
     end
@@ -234,7 +240,11 @@ module msl_freq_track (
     end else begin
       drift <= drift_rescaled;
       if (mode == FRQ_MODE_COARSE) begin
-        if (result_taken) begin
+        // Clear the word on entry, so stage A measures the absolute offset
+        if (coarse_entry) begin
+          word <= {W_NCO{1'b0}};
+          integral <= {W_NCO{1'b0}};
+        end else if (result_taken) begin
           word <= coarse_word;
           integral <= coarse_word;
         end
