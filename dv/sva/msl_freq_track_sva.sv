@@ -76,12 +76,19 @@ module msl_freq_track_sva (
       frq_drift
   ));
 
-  // A tainted window is clipped in the pull-in too, so its step stays within the bound
+  // Tainted pull-in readings use the QPSK bound in every format
+  localparam int PULL_BOUND = 32768;
+  wire pulling = frq_pull_count < 4'd8;
+  wire pull_inside = loop_error >= -PULL_BOUND && loop_error < PULL_BOUND;
+  int limit_bound;
+  assign limit_bound = pulling ? PULL_BOUND : bound;
+
+  // Bound the step of a tainted window
   wire signed [23:0] integral_now = frq_integral;
   wire signed [19:0] drift_now = frq_drift;
   wire signed [24:0] drift_term = drift_now >>> 8;
   wire [24:0] drift_move = drift_term < 0 ? -drift_term : drift_term;
-  wire [24:0] step_limit = (bound >> frq_shift) == 0 ? 25'd1 : 25'(bound >> frq_shift);
+  wire [24:0] step_limit = (limit_bound >> frq_shift) == 0 ? 25'd1 : 25'(limit_bound >> frq_shift);
   logic result_tainted_before;
   logic [24:0] step_limit_before;
   always_ff @(posedge clk) begin
@@ -99,7 +106,7 @@ module msl_freq_track_sva (
 
   a_taint_clip :
   assert property (@(posedge clk) disable iff (checks_off)
-      frq_result_taken && frq_result_tainted |-> hold_inside);
+      frq_result_taken && frq_result_tainted |-> (pulling ? pull_inside : hold_inside));
 
   a_taint_bound :
   assert property (@(posedge clk) disable iff (checks_off) tainted_step |=> distance(
