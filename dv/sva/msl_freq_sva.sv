@@ -9,7 +9,13 @@ module msl_freq_sva (
     input logic [23:0] frq_theta,
     input logic frq_dump_valid,
     input logic frq_dump_strong,
-    input logic frq_cordic_valid
+    input logic frq_cordic_valid,
+    input logic frq_coarse_entry,
+    input logic [5:0] frq_blank,
+    input logic frq_result_taken,
+    input logic [1:0] frq_mode,
+    input logic [1:0] frq_stage,
+    input logic [1:0] frq_result_stage
 );
 
   // Hold every check until a reset has been seen, because flops start random
@@ -48,6 +54,15 @@ module msl_freq_sva (
   assert property (@(posedge clk) disable iff (checks_off)
       frq_dump_valid && !frq_dump_strong |=> !frq_cordic_valid);
 
+  // Entry into COARSE blanks 16 cycles of blocks derotated with the old word
+  a_entry_blank :
+  assert property (@(posedge clk) disable iff (checks_off) frq_coarse_entry |=> frq_blank == 6'd16);
+
+  // A COARSE result is taken only in the stage its sum was formed in
+  a_coarse_stage :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_result_taken && frq_mode == FRQ_MODE_COARSE |-> frq_result_stage == frq_stage);
+
 endmodule
 
 bind msl_freq msl_freq_sva u_msl_freq_sva (
@@ -59,5 +74,11 @@ bind msl_freq msl_freq_sva u_msl_freq_sva (
     .frq_theta       (frq_theta),
     .frq_dump_valid  (frq_result_valid[0]),
     .frq_dump_strong (frq_dump_strong),
-    .frq_cordic_valid(frq_result_valid[1])
+    .frq_cordic_valid(frq_result_valid[1]),
+    .frq_coarse_entry(frq_coarse_entry),
+    .frq_blank       (frq_blank),
+    .frq_result_taken(frq_result_taken),
+    .frq_mode        (frq_mode),
+    .frq_stage       (frq_stage),
+    .frq_result_stage(frq_result_stage_out)
 );

@@ -4,6 +4,7 @@ module msl_freq_track_sva (
     input logic clk,
     input logic rst_n,
     input logic [1:0] frq_mode,
+    input logic frq_coarse_entry,
     input logic [23:0] frq_word,
     input logic [23:0] frq_integral,
     input logic [3:0] frq_pull_count,
@@ -68,34 +69,36 @@ module msl_freq_track_sva (
   a_hold_clip :
   assert property (@(posedge clk) disable iff (checks_off) frq_pull_count == 4'd8 |-> hold_inside);
 
-  // The drift word moves only with a TRACK step, a coarse result or a new window length
+  // The drift word moves only with a TRACK step, a coarse result or entry, or a new window length
   a_drift_on_step :
   assert property (@(posedge clk) disable iff (checks_off)
       !(frq_step_valid && frq_mode == FRQ_MODE_TRACK) &&
-      !(frq_result_taken && frq_mode == FRQ_MODE_COARSE) && frq_kc_change == 5'd0 |=> $stable(
+      !(frq_result_taken && frq_mode == FRQ_MODE_COARSE) && !frq_coarse_entry &&
+      frq_kc_change == 5'd0 |=> $stable(
       frq_drift
   ));
 
-  // Tainted pull-in readings use the QPSK bound in every format
+  // A tainted pull-in window is clipped to the QPSK bound, a hold window to the bound of its format
   localparam int PULL_BOUND = 32768;
   wire pulling = frq_pull_count < 4'd8;
   wire pull_inside = loop_error >= -PULL_BOUND && loop_error < PULL_BOUND;
-  int limit_bound;
-  assign limit_bound = pulling ? PULL_BOUND : bound;
-
-  // Bound the step of a tainted window
   wire signed [23:0] integral_now = frq_integral;
   wire signed [19:0] drift_now = frq_drift;
   wire signed [24:0] drift_term = drift_now >>> 8;
   wire [24:0] drift_move = drift_term < 0 ? -drift_term : drift_term;
-  wire [24:0] step_limit = (limit_bound >> frq_shift) == 0 ? 25'd1 : 25'(limit_bound >> frq_shift);
+  int step_bound;
+  assign step_bound = pulling ? PULL_BOUND : bound;
+  wire [24:0] step_limit = (step_bound >> frq_shift) == 0 ? 25'd1 : 25'(step_bound >> frq_shift);
   logic result_tainted_before;
+  logic result_pulling_before;
   logic [24:0] step_limit_before;
   always_ff @(posedge clk) begin
     result_tainted_before <= frq_result_tainted;
+    result_pulling_before <= pulling;
     step_limit_before <= step_limit;
   end
-  wire tainted_step = frq_step_valid && frq_mode == FRQ_MODE_TRACK && result_tainted_before;
+  wire track_step = frq_step_valid && frq_mode == FRQ_MODE_TRACK;
+  wire bounded_step = track_step && (result_tainted_before || !result_pulling_before);
 
   function automatic logic [24:0] distance(input logic signed [23:0] a,
                                            input logic signed [23:0] b);
@@ -106,10 +109,11 @@ module msl_freq_track_sva (
 
   a_taint_clip :
   assert property (@(posedge clk) disable iff (checks_off)
-      frq_result_taken && frq_result_tainted |-> (pulling ? pull_inside : hold_inside));
+      frq_result_taken && frq_result_tainted && pulling |-> pull_inside);
 
-  a_taint_bound :
-  assert property (@(posedge clk) disable iff (checks_off) tainted_step |=> distance(
+  // Tainted pull-in steps and every hold step move the integral word by a bounded amount
+  a_step_bound :
+  assert property (@(posedge clk) disable iff (checks_off) bounded_step |=> distance(
       integral_now, $past(integral_now)
   ) <= $past(
       step_limit_before
@@ -121,12 +125,22 @@ module msl_freq_track_sva (
   assert property (@(posedge clk) disable iff (checks_off)
       frq_result_taken && frq_mode == FRQ_MODE_COARSE |=> frq_drift == 20'd0);
 
+  // Entry into COARSE clears the word, the integral word and the drift word
+  a_coarse_entry_clears :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frq_coarse_entry |=> frq_word == 24'd0 && frq_integral == 24'd0 && frq_drift == 20'd0);
+
+  // No result is taken in the entry cycle
+  a_coarse_entry_no_result :
+  assert property (@(posedge clk) disable iff (checks_off) frq_coarse_entry |-> !frq_result_taken);
+
 endmodule
 
 bind msl_freq_track msl_freq_track_sva u_msl_freq_track_sva (
     .clk               (clk),
     .rst_n             (rst_n),
     .frq_mode          (mode),
+    .frq_coarse_entry  (coarse_entry),
     .frq_word          (word),
     .frq_integral      (integral),
     .frq_pull_count    (pull_count),
