@@ -349,7 +349,9 @@ The CORDIC result ψ (below) of a strong sum passed in cycle c is ready in cycle
 c + 16 and is used only if mode(c + 16) equals the mode passed with the sum.
 A COARSE sum also carries the stage S of cycle c, and its result is used only
 if S in cycle c + 16 is still that stage. A result from before a short exit
-from COARSE therefore never moves the word with the step of another stage.
+from COARSE therefore never moves the word with the step of another stage. A result
+that is ready in the cycle of an entry into COARSE is dropped, because the
+clear of the entry takes precedence, and S stays at A.
 
 A COARSE result in cycle c + 16 sets F and the integral word Fi both to
 sat(F + step), with the word step of the stage S held in that cycle, and
@@ -360,7 +362,7 @@ S is a 2-bit register, and it is registered as A in every cycle in which
 mode(c) is not COARSE. A weak sum leaves S unchanged, so its stage runs again.
 
 When every block contributes, F holds the word of stage C from
-3 · 2^min(KC, 10) + 81 cycles after the first cycle of COARSE (3,153 cycles
+3 · 2^min(KC, 10) + 97 cycles after the first cycle of COARSE (3,169 cycles
 at KC 10). You should set the dwell of the FRQ step of the sequencer
 (``SEQ_STEP5``) to at least 3 · 2^min(KC, 10) + 200 cycles and never below
 1,000, so that the frame search starts with the word of stage C. That is
