@@ -2080,6 +2080,54 @@ where they are the wall time of ``make pnr``.
      - all
      - 0
      - 16
+   * - cpr_product_small
+     - ``msl_cpr_product``
+     - small
+     - 1,149
+     - 129.6
+     - 1082.1
+     - 9.6
+     - 1598.0
+     - 11.7
+     - 1,141
+     - 0
+     - 3
+   * - refine_window_small
+     - ``msl_cpr_window``
+     - small
+     - 7,806
+     - 1135.0
+     - 928.0
+     - 37.2
+     - 1533.9
+     - 13.9
+     - 8,253
+     - 0
+     - 22
+   * - regs_small
+     - ``msl_regs``
+     - small
+     - 14,440
+     - 1941.1
+     - 789.8
+     - 59.6
+     - 1361.9
+     - 10.9
+     - 17,317
+     - 0
+     - 58
+   * - cpr_unwrap_large
+     - ``msl_cpr_unwrap``
+     - large
+     - 6,432
+     - 694.2
+     - 729.1
+     - 12.4
+     - 1435.7
+     - 7.0
+     - 6,271
+     - 0
+     - 31
 
 The rows from ``regs_apb`` to ``cordic_freq`` were laid out on the tree whose
 RTL is that of the last complete ``make regress``, ``regs_apb`` with the hold
@@ -2100,8 +2148,13 @@ that of the present tree. The last seven rows, from ``cpr_slicer`` on, were
 laid out on an unchanged clone of the tree whose last commit is "Record the
 CI run of the refined carrier recovery". Their routed-net counts and every
 area but that of ``cpr_slicer`` were not recorded, but every net with two or
-more pins was routed. Every routed net of these 36 layouts has its wire and
-none misses at either corner.
+more pins was routed. The four rows after them, from ``cpr_product_small``
+on, were laid out on the same clone with two threads, and their minutes are
+the wall time of ``make pnr``. The ``regs_small`` layout is therefore of the
+register file before the pilot sums, which added seven registers, and the
+``monitor`` row above is of the monitor before its four pilot sums. Every
+routed net of these 40 layouts has its wire and none misses at either
+corner.
 The hold margins are small, 2.8 to 54.0 ps. The pins of each module are placed
 by the flow, not by its parent, so the wires between modules are not covered.
 
@@ -2110,16 +2163,16 @@ net with no DRC violation but ended with -3.9 ps of hold slack at the slow
 corner, on the reset removal check of a counter flop. It passes with the hold
 margin given above.
 
-These are 36 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
+These are 40 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
 was stopped by the out-of-memory killer in detailed routing at 7.6 GB, and
 ``ctrl_large`` and ``fft_bfly_shift1`` were still running when an earlier
-series of layouts ended. The other lines were not run for lack of machine
-time, so these 14 have no passing layout yet:
+series of layouts ended. ``cpr_cov_large`` was still running when this
+series ended. The other lines were not run for lack of machine time, so these
+10 have no passing layout yet:
 
 ``fft_bfly_shift1``, ``eq_tree_lane_large``, ``eq_tree_lane_small``,
-``cpr_cov_large``, ``cpr_unwrap_large``, ``cpr_window_large``,
-``refine_window_small``, ``refine_window_large``, ``cpr_product_small``,
-``cpr_product_large``, ``regs_small``, ``ctrl_large``, ``ctrl_small`` and
+``cpr_cov_large``, ``cpr_window_large``, ``refine_window_large``,
+``cpr_product_large``, ``ctrl_large``, ``ctrl_small`` and
 ``demap_llr_small``.
 
 ``cordic_cpr`` is laid out at the 31-bit width of the window sums that the

@@ -157,8 +157,8 @@ every figure are in `doc/implementation.rst`.
 |---|---|---|
 | `make synth`, earlier flow with hand-written lane models | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
 | `make synth SYNTH_TOP=... SYNTH_BUILDS=...`, present flow with extracted lane models, single units | small `msl_ctrl` at 87.2 ps on the APB path from `msl_regs` through `msl_seq` back into `msl_regs`; `msl_frame` (1,083.3 ps) and `msl_cdc` (162.1 ps, 4.89 million cells) at P = 32 | yes, for the units run |
-| `make pnr` | 36 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
-| `make gate` | control, frame and frequency netlists leave reset from X with every control output known, `top_e2e_p32` passes with the control and frame netlists in place | partly |
+| `make pnr` | 40 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
+| `make gate` | every unit's netlist at P = 32 leaves reset from X with every control output known, seven units in parts; `top_e2e_p32` passes with the control, frame, frequency and ingest netlists in place | partly |
 
 ## Known issues
 
@@ -167,27 +167,30 @@ or `make regress` and fail neither. Each is measured in
 `doc/verification.rst` under "Known failures in detail".
 
 - Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB and fails the floor check of BER below 1e-5, because the refined phase still follows the Wiener phase noise over A = 96 (`make penalty`).
-- At the top level 32QAM is 2.03 dB (`top_fmt_qam32_p32`) and 2.11 dB (`top_fmt_qam32_small`) and 64QAM 2.19 dB (`top_fmt_qam64_p32`) from theory against 1.5 dB, partly from the equalizer's convergence after a cold start at the operating point.
+- `top_fmt_qam32_small` is 1.61 dB from theory against 1.5 dB, failing by 0.5% of its BER bound, because it runs 1.06 dB below the Es/N0 where theory reaches 1e-3 and the carrier phase estimate loses 1.2 dB there.
 - Large-build 32QAM reaches its first valid LLR after 2,357,888 symbols at +/-2.5 GHz against 2,000,000, because the coarse frequency word is far off and the frequency step needs a retry (`make acquisition`, `top_acquire_qam32_large`).
 - In 32QAM at A = 96, `cpr_slip_large` finds 157 decision errors after the refinement against 143 from the PCPE stage, because a neighbour between the two sides of a carrier step still pulls the sub-block next to it.
 - `top_fmt_qam32_large` locks at 1,958,144 symbols in the late large-build 32QAM cold start and loses the frame about 230 cycles later, with the frequency word at 33,280 units.
-- The monitor's EVM SNR for QPSK at 8 dB reads 0.47 to 0.56 dB high against 0.5 dB, because a decision error takes the error power to the nearest point, not the sent one (`top_monitor_p32`, `top_monitor_large`).
+- The pilot-aided SNR reads about 0.25 dB high for QPSK at 8 dB and 0.39 dB at 7.3 dB, because blocks with a pilot bit error are left out of the pilot sums (design review).
+- `MON_EVM_COUNT` saturates like every monitor counter, so after 2^32 intervals (76 minutes at `MON_INTERVAL` = 512) its before-and-after check no longer detects a torn read of the sums (design review).
 - A bank change that moves one, two or four samples of residual dispersion gives a BER ratio of 1.505, 2.410 and 10.773 against 1.5, because such a move is beyond the specification's half-sample limit (`top_reconfig_minus_small`, `top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`).
 - `top_reconfig_half_plus_p32` and `top_reconfig_half_minus_p32` never lock, because 2.5 GHz at P = 32 is 0.163 turn per symbol, beyond the 0.125 that the frequency unit resolves.
 - The small build's equalizer MER is 0.9 to 1.8 dB below the large build's at 35 dB, about 0.17 dB of 32QAM Es/N0 at BER 1e-3, because the specification gives it 11 taps against 15 (penalty harness, `taps=`).
 - When a drift of 1e12 Hz/s starts, the small build's frequency lag peaks near 494 units against 256 for about 36 updates, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
-- A saturation burst across two pull-in windows can move the frequency word by up to 64,226 units, because the pull-in reading is not clipped (design review finding, not fixed and not yet covered by a test).
+- A saturation burst across two pull-in windows moves the frequency word by up to 32,768 units and `top_acquire_burst_p32` and `top_acquire_burst_small` lose lock, because the flag is set by any clipped code, so a skip of flagged windows stalls acquisition at the test channel's ADC loading.
+- At the testbench's default ADC gain of 64 about 85% of P = 32 blocks carry the saturation flag, so most pull-in windows of every top-level test are clipped.
 - The last complete `make regress` predates the equalizer rescale change, because the run of a later tree was stopped after 56 tests to free the machine for the carrier-recovery refinement runs.
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the tap rows drift apart by 0.008 to 0.025 rad per interval, within 0.1, because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - A timing phase that dithers across a step leaves up to 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate, because only 6 bits of it reach the interpolator.
 - `.ci/run` takes 32 min 31 s on 8 cores against the half hour aimed at, because coverage adds about 60% to the tier, and its two-core wall time was not measured again.
 - The quartic and tap-bank fixes were timed only module by module, and the equalizer rescale at `TAG_PRE` not again, because a whole `make synth` takes about an hour of a loaded machine.
 - The whole-build `make synth` figures come from the earlier flow with hand-written lane models, because the present flow was run only on single units, a whole run taking about an hour of a loaded machine.
-- `make pnr` has no passing layout for 14 of its 50 lines (`fft_bfly_shift1`, both lane adder trees, the large `cpr_cov`, `cpr_unwrap` and `cpr_window`, the four refinement window and product lines, `regs_small`, both `ctrl` and `demap_llr_small`), because machine time ran out and `demap_llr_small` ran out of memory in detailed routing.
+- `make pnr` has no passing layout for 10 of its 50 lines (`fft_bfly_shift1`, both lane adder trees, the large `cpr_cov`, `cpr_window`, refinement window and product lines, both `ctrl` and `demap_llr_small`), because machine time ran out and `demap_llr_small` ran out of memory in detailed routing.
+- The `monitor` and `regs_small` layouts are of the RTL before the pilot sums, which added four sums to `msl_monitor` and seven registers to `msl_regs`, because no layout was run after that change (`make pnr`).
 - The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks (`make pnr`).
-- The ingest netlist has not been taken through reset, because the Icarus compile of its 914,269 cells needs more than the 9.6 GB that the shared machine had free (`make gate`).
-- The carrier recovery, timing, demapper, equalizer and dispersion units have no flat netlist, because the flat carrier recovery did not finish in an hour and the others are 4 to 17 times the ingest unit (`make gate`).
-- Gate-level `top_e2e_p32` has run with the control and frame netlists only, because the frequency netlist (598,298 cells) has not been tried in the Verilator build (`make gate`).
+- Seven units were taken through reset in parts, the unit netlist with the RTL of its lanes and each lane netlist alone, because Icarus needs about 11 KB per cell and their netlists hold 606,820 to 8.9 million cells (`make gate`).
+- Lane netlists are checked for known outputs only from 32 cycles after reset release, because their outputs are datapath values that no reset clears (`make gate`).
+- Gate-level `top_e2e_p32` has not run with the demapper netlist, whose Verilator build passed 7 GB in its first pass (cause not found), nor with the timing netlist, one line of which exceeds Verilator's 40,000 preprocessor tokens (`make gate`).
 - The commit-chain proof covers the setting registers of each unit and not how its lanes use them, because the lanes are black boxes in the proof, so only simulation checks them (`make formal`).
 - `msl_phase_slip_chk` skips the slip count of blocks whose turn cannot be read, because it reads the turn back from the symbols, and it is bound to `msl_top` only.
 - No P = 32 test can kill mutant m24, because a P = 32 block holds one sub-block (`make mutants`).
