@@ -4896,24 +4896,23 @@ module (+217.7 ps and +87.4 ps) and not in a whole ``make synth``, and the
 equalizer's rescale at ``TAG_PRE`` was not timed again. A whole run takes
 about an hour of a loaded machine.
 
-``make pnr`` passes 36 of the 50 lines of ``syn/pnr/blocks.list``. These 14
+``make pnr`` passes 40 of the 50 lines of ``syn/pnr/blocks.list``. These 10
 have no passing layout: ``fft_bfly_shift1``, ``eq_tree_lane_large``,
-``eq_tree_lane_small``, ``cpr_cov_large``, ``cpr_unwrap_large``,
-``cpr_window_large``, ``refine_window_small``, ``refine_window_large``,
-``cpr_product_small``, ``cpr_product_large``, ``regs_small``, ``ctrl_large``,
-``ctrl_small`` and ``demap_llr_small``. They were not run to the end for lack
-of machine time, and ``demap_llr_small`` was stopped by the out-of-memory
-killer in detailed routing at 7.6 GB. The units that hold lanes are not laid
-out, because the config does not yet place lanes as hard blocks.
+``eq_tree_lane_small``, ``cpr_cov_large``, ``cpr_window_large``,
+``refine_window_large``, ``cpr_product_large``, ``ctrl_large``, ``ctrl_small``
+and ``demap_llr_small``. They were not run to the end for lack of machine
+time, and ``demap_llr_small`` was stopped by the out-of-memory killer in
+detailed routing at 7.6 GB. The ``monitor`` and ``regs_small`` layouts are of
+the RTL before the pilot sums. The units that hold lanes are not laid out,
+because the config does not yet place lanes as hard blocks.
 
-The ingest netlist has not been taken through reset, because the Icarus
-compile of its 914,269 cells needed more than the 9.6 GB that the shared
-machine had free. The carrier recovery, timing, demapper, equalizer and
-dispersion units have no flat netlist. The flat carrier recovery did not
-finish in an hour, and the small-build totals of the other four are 4 to 17
-times that of the ingest unit. Gate-level ``top_e2e_p32`` has run with the
-control and frame netlists only, because the frequency netlist (598,298
-cells) has not been tried in the Verilator build.
+Every unit's netlist at P = 32 has been taken through reset from X with every
+control output known, seven of them in parts (``doc/implementation.rst``,
+gate level). Gate-level ``top_e2e_p32`` passes with the control, frame,
+frequency and ingest netlists in place. The demapper netlist could not be
+built in Verilator within 7 GB, and one line of the timing netlist exceeds
+Verilator's 40,000 preprocessor tokens. The carrier recovery, equalizer and
+dispersion netlists were not tried in ``top_e2e_p32``.
 
 Requirements and their tests
 ----------------------------
