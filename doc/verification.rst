@@ -4850,6 +4850,18 @@ monitor and the slips were run (see Carrier recovery refinement runs). The
 figures of the taps and loops tables come from the earlier runs that are
 named with them.
 
+A complete ``make regress JOBS=3`` of the tree whose last commit is "Record
+the CI run of the refined carrier recovery" ran for 2 h 48 min: 282 tests
+passed, 12 listed failures failed, one listed test passed, and one test
+outside the list failed. That run's log was lost with its machine before the
+failing test was named. A second ``make regress`` of the same tree was
+stopped after 47 tests (44 passed, and ``top_fmt_qam32_small``,
+``top_fmt_qam32_large`` and ``top_monitor_large`` failed as listed) to free
+the machine for the coarse-stage, saturation and pilot-sum changes. No
+``make regress`` of the present tree was run. The tests that those changes
+touch were run on it alone (see Three-stage coarse estimate, Pull-in
+saturation burst and Monitor pilot-aided SNR).
+
 CI budget and coverage
 ^^^^^^^^^^^^^^^^^^^^^^
 
