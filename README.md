@@ -179,7 +179,7 @@ or `make regress` and fail neither. Each is measured in
 - When a drift of 1e12 Hz/s starts, the small build's frequency lag peaks near 494 units against 256 for about 36 updates, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
 - A saturation burst across two pull-in windows moves the frequency word by up to 32,768 units and `top_acquire_burst_p32` and `top_acquire_burst_small` lose lock, because the flag is set by any clipped code, so a skip of flagged windows stalls acquisition at the test channel's ADC loading.
 - At the testbench's default ADC gain of 64 about 85% of P = 32 blocks carry the saturation flag, so most pull-in windows of every top-level test are clipped.
-- The last complete `make regress` predates the equalizer rescale change, because the run of a later tree was stopped after 56 tests to free the machine for the carrier-recovery refinement runs.
+- No `make regress` of the present tree has run, and the last complete one, of the tree before the coarse-stage change, failed one test outside the list that was not named before its log was lost with the machine.
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the tap rows drift apart by 0.008 to 0.025 rad per interval, within 0.1, because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - A timing phase that dithers across a step leaves up to 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate, because only 6 bits of it reach the interpolator.
 - `.ci/run` takes 32 min 31 s on 8 cores against the half hour aimed at, because coverage adds about 60% to the tier, and its two-core wall time was not measured again.
