@@ -2777,6 +2777,14 @@ did not lock with the default seed and the twin chain did not lock with seed
 2000, and both locked with seed 3000, which gives the row. These misses are
 the large-build 32QAM acquisition of Known failures in detail.
 
+With the three-stage coarse estimate both chains of large-build 32QAM lock
+from the default start at 21 dB with the default channel seed. The fixed
+chain reaches BER 1e-2 at 18.47 dB and its twin at 18.59 dB, so the fixed
+chain is 0.13 dB better than its twin (95% interval -0.20 to -0.05 dB), inside
+0.3 dB (``penalty.py --mode accuracy --builds large --formats 32QAM --jobs
+3``, the whole-chain step of ``make accuracy`` for this row alone, 25 s).
+The other rows were not run again.
+
 The first step of ``make accuracy``, the sweep of
 ``dv/units/model_rx/test_rx_accuracy.c`` with 40 superframes per point, was
 run on the same tree with the start points above (``rx_accuracy 128 40 8192

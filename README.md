@@ -133,7 +133,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | ADC-to-LLR latency | 600 cycles | 188 large, 185 small, 185 at P = 32 | `make test` | yes |
 | RTL against the C model | bit-exact | every LLR and unit boundary equal in every test | `make test`, `make regress` | yes |
 | Model against its floating-point twin at BER 1e-2, equalizer to LLRs | 0.3 dB | 0.05 dB at most, every format of both builds, and 0.10 dB at most in `model_rx_accuracy` | `make accuracy`, `make regress` | yes |
-| Whole chain from the ADC against its twin at BER 1e-2 | 0.3 dB | 0.10 dB at most, large-build 32QAM 0.26 dB | `make accuracy` | yes, with large-build 32QAM acquired at 25 dB |
+| Whole chain from the ADC against its twin at BER 1e-2 | 0.3 dB | 0.10 dB at most, large-build 32QAM 0.13 dB from the default start | `make accuracy` | yes |
 | Reconfiguration, BER after the boundary over steady state | 1.5, lock kept | format 0.695 to 1.239 and 0.676 to 1.233 (32QAM, 64QAM), window 0.927 to 0.990 and 0.904 to 1.081 (32QAM, 64QAM), half-sample bank change 0.979 to 1.262, no loss of lock | `make regress` (`top_reconfig_*`, `top_reconfig_half_*`, `top_switch_*`, `top_window_*`) | yes |
 | Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small | `make acquisition` | QPSK yes, large-build 32QAM no (2,357,888) |
 | Relock | 2,000,000 symbols | 929,664 large and 484,224 small at most | `make acquisition` | yes |
