@@ -4113,6 +4113,69 @@ against 1e-2, the floor above). ``top_acquire_qam32_small`` locks in 695,936
 symbols and ``top_acquire_qam32_large`` locks at +2.5 GHz, but both run
 above 1e-2 after lock.
 
+Three-stage coarse estimate
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Large-build 32QAM took 2,357,888 symbols to its first valid LLR with the
+single coarse window, because the frame search started with a word too far
+off and the frame step timed out back to CMA once. With the acquisition
+harness's settings the large build entered the frequency step near cycle
+10,236 (1.31 million symbols), the one coarse word at KC 10 came about 1,040
+cycles later, and the retry cost about 6,700 cycles, which is 857,600 symbols
+at P = 128 against 428,800 at P = 64. Over 24 draws at -2.5, 0 and +2.5 GHz
+the first coarse word was off by 72,700 units rms (188,900 at most) in the
+large build and 37,300 (78,300) in the small build. The frame search found the
+frame on its first attempt only within about 10,000 to 25,000 units. The pair
+count per update, the unit of F, the CORDIC error (2,560 units), the
+accumulator and ψ are the same in both builds and far from limiting. What
+differs is the equalizer output during RDE: the signal-to-noise ratio of one
+ring-windowed pair product at the time of the coarse step was 0.012 to 0.11
+on the large build's first attempt, 0.10 to 0.15 in the small build and 0.14
+to 0.16 on the large build's retry, with the level Lv 13.6 to 20.3 million
+against 20.1 to 22.2 million. More lanes at lag 1 did not help (every lane
+of the large build still left 13,000 to 30,000 units rms), so the estimate now
+runs in three stages of lag 1, 4 and G on the derotated output, as the
+frequency unit specification describes.
+
+.. list-table:: Symbols to the first valid LLR, acquisition harness (``case`` scenario, 19.5 dB, KC 10)
+   :header-rows: 1
+
+   * - Build, offset
+     - Single coarse window
+     - Three stages, 8 draws
+   * - Large, -2.5 GHz
+     - 1,505,920 to more than 3 million, 3 of 4 over 2 million
+     - 1,768,064 to 1,800,832
+   * - Large, 0
+     - 1,481,344 to more than 3 million, 1 of 4 over 2 million
+     - 1,768,064 to 1,776,256
+   * - Large, +2.5 GHz
+     - 1,497,728 to more than 3 million, 3 of 4 over 2 million
+     - 1,768,064 to 1,776,256
+   * - Small, -2.5 GHz
+     - 707,712 to 1,174,656
+     - 830,592
+   * - Small, +2.5 GHz
+     - 1,141,888 to 2,550,912, 1 of 4 over 2 million
+     - 830,592
+
+No draw of the three-stage estimate needed a frame retry. The word of stage C
+was within 4,300 units on 23 of the 24 large-build draws and within 1,148 in
+the small build. Large-build draw 2 at -2.5 GHz left stage A 267,541 and
+stage C 41,978 units off, locked in 1,800,832 symbols and ran at a BER of
+0.37 after lock, because its equalizer output was too poor for a blind
+estimate. QPSK, 16QAM and 64QAM reached valid LLRs in 1,481,344 symbols
+(large) and 683,136 (small) at each offset. Relock of large-build 32QAM took
+58,752 symbols after a frame loss and 1,163,392 to 1,171,584 after a signal
+loss. These are runs of the program that ``make acquisition`` builds, for
+example ``acquire 128 case format=2 kc=10 esn0=19.5 cfo=2.5 relock=0
+draw=0``, on the model before the word clear on entry into COARSE, which
+changes nothing in a cold start from F = 0. The whole ``make acquisition``
+target was not run. Its loops scenario, run alone in the large build, fails its two slip alignment checks
+when the cold start locks at 1,481,344 symbols, because the slip then falls at
+cycle 19,966, where the frame is lost after the alignment step, and the
+single-window model fails the same way when it locks at that time.
+
 Dense formats at the top level
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
