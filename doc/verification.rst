@@ -4176,6 +4176,36 @@ when the cold start locks at 1,481,344 symbols, because the slip then falls at
 cycle 19,966, where the frame is lost after the alignment step, and the
 single-window model fails the same way when it locks at that time.
 
+Frequency unit tests of the coarse stages
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The frequency unit testbench runs the coarse estimate through all three
+stages in every format at zero offset and at both range edges
+(``freq_coarse_<format>_{minus,zero,plus}_{large,small}``), and three further
+cases check the rules that the design review added:
+
+- ``relock`` locks at one edge of the range, moves the carrier to the other
+  edge and runs COARSE again after HOLD. It must reach the new offset within
+  the three coarse stages, which needs the word clear on entry into COARSE
+  (``freq_relock_p32``: -0.081385 turn per symbol against -0.0814,
+  ``freq_relock_small``: -0.081392).
+- ``short_exit`` leaves COARSE for three cycles while the stage C sum is in
+  the CORDIC, and checks that the word stays zero until the first stage A
+  result of the new entry (``freq_short_exit_p32`` and
+  ``freq_short_exit_small``).
+- ``tainted_pull`` pulls in 64QAM with every window tainted, and checks that
+  the first step is the residual clipped to the QPSK bound and shifted by KP
+  (16,383 units for a residual of 40,000 in ``freq_tainted_pull_p32``, 2,999
+  for 6,000 in ``freq_tainted_pull_mid_p32``).
+
+Every case compares the unit with the model in every cycle. The 17 P = 32
+frequency tests of both lists, ``freq_relock_small``,
+``freq_short_exit_small`` and ``freq_random_small`` pass on the present RTL
+with no mismatch (``make sim TEST=...``). The 46 ``freq_*`` tests of every
+build passed on the RTL of the three stages before the review's three rules.
+The large-build frequency tests were not run on the present RTL, and no
+planted-bug copy has shown that the three new cases fail without the rules.
+
 Dense formats at the top level
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
