@@ -372,7 +372,7 @@ requirements and the changed design worked cases through it.
      - high
      - F, Fi and D are cleared on entry into COARSE and the blank count is
        loaded with 16, so stage A always measures the absolute offset.
-     - RELOCK_TEST
+     - ``freq_relock_p32``, ``freq_relock_small``, ``msl_freq_track_sva``
    * - 64QAM at KC = 8 at the default ADC gain, where most windows hold a
        saturated block, with a hand-over residual of 40,000 units. Every
        tainted reading was clipped to 4,095, so each pull-in update removed
@@ -382,7 +382,7 @@ requirements and the changed design worked cases through it.
      - A tainted pull-in reading is clipped to the QPSK bound of 32,768 in
        every format. Two tainted windows still move F by at most 32,768 units,
        and each pull-in update at KP = 1 removes up to 16,384 units.
-     - TAINT_TEST
+     - ``freq_tainted_pull_p32``, ``freq_tainted_pull_mid_p32``, ``msl_freq_track_sva``
    * - Large build with ``MON_INTERVAL`` = 512. After 2^32 intervals (76
        minutes) ``MON_EVM_COUNT`` stops at 2^32 - 1 like every ``MON_*``
        counter, so the count read before and after the sums always matches,
@@ -413,4 +413,4 @@ requirements and the changed design worked cases through it.
      - low
      - A COARSE sum carries its stage, and its result is used only if S is
        still that stage.
-     - SHORT_EXIT_TEST
+     - ``freq_short_exit_p32``, ``freq_short_exit_small``
