@@ -48,8 +48,9 @@ every cycle.
   the widened roll-off bins.
 - 2x2 butterfly equalizer, T/2-spaced, with block-LMS update in CMA, RDE and
   decision-directed modes, centre-spike start, row swap and tap snapshot.
-- Frequency derotation with a fourth-power coarse estimator and pilot
-  tracking.
+- Frequency derotation with a fourth-power coarse estimator in three stages
+  of growing lag, pilot tracking, and a pull-in reading clipped in windows
+  that hold ADC saturation.
 - Multi-format PCPE carrier recovery as described in "Multi-Format Carrier
   Phase Recovery Using a Programmable Circuit" (Section 2), with per-format
   LSB masks, magnitude scaling, windows of 32 to 256 symbols and unwrapping by
@@ -60,7 +61,8 @@ every cycle.
 - Max-log demapper with a software label table and AXI4-Stream output with
   the hold, drop and gap rules.
 - APB4 register file with shadow, staging and atomic commit at a named
-  superframe, acquisition sequencer and performance monitor.
+  superframe, acquisition sequencer and performance monitor with
+  decision-directed and pilot-aided EVM sums.
 
 The documents are in `doc/`. `doc/interface.rst` specifies the ports and the
 register map, `doc/units/` each unit, and `doc/design_review.rst` the review
@@ -168,9 +170,8 @@ or `make regress` and fail neither. Each is measured in
 
 - Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB and fails the floor check of BER below 1e-5, because the refined phase still follows the Wiener phase noise over A = 96 (`make penalty`).
 - `top_fmt_qam32_small` is 1.61 dB from theory against 1.5 dB, failing by 0.5% of its BER bound, because it runs 1.06 dB below the Es/N0 where theory reaches 1e-3 and the carrier phase estimate loses 1.2 dB there.
-- Large-build 32QAM reaches its first valid LLR after 2,357,888 symbols at +/-2.5 GHz against 2,000,000, because the coarse frequency word is far off and the frequency step needs a retry (`make acquisition`, `top_acquire_qam32_large`).
 - In 32QAM at A = 96, `cpr_slip_large` finds 157 decision errors after the refinement against 143 from the PCPE stage, because a neighbour between the two sides of a carrier step still pulls the sub-block next to it.
-- `top_fmt_qam32_large` locks at 1,958,144 symbols in the late large-build 32QAM cold start and loses the frame about 230 cycles later, with the frequency word at 33,280 units.
+- `top_fmt_qam32_large` does not lock within 2,000,000 symbols, because its test runs the timing step for 6,000 cycles at kp = 2, which with the 3,272-cycle frequency step of the three coarse stages leaves too little time (`make regress`).
 - The pilot-aided SNR reads about 0.25 dB high for QPSK at 8 dB and 0.39 dB at 7.3 dB, because blocks with a pilot bit error are left out of the pilot sums (design review).
 - `MON_EVM_COUNT` saturates like every monitor counter, so after 2^32 intervals (76 minutes at `MON_INTERVAL` = 512) its before-and-after check no longer detects a torn read of the sums (design review).
 - A bank change that moves one, two or four samples of residual dispersion gives a BER ratio of 1.505, 2.410 and 10.773 against 1.5, because such a move is beyond the specification's half-sample limit (`top_reconfig_minus_small`, `top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`).
