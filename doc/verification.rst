@@ -4555,6 +4555,16 @@ other dense runs. It runs at 19 dB, 1.06 dB below the 20.06 dB of theory at
 the budget stays as specified. ``top_fmt_qam32_large``, ``top_fmt_qam64_large`` and the small and
 large 16QAM tests were not run with the new scale.
 
+The dense ``top_fmt_*`` entries now run with ``+llr_scale=63``, the scale of
+the demapper specification limited to its field, and the operating points
+are unchanged. On the tree before the coarse stages ``top_fmt_qam32_p32``
+passed at 1.46 dB, ``top_fmt_qam64_p32`` at 1.38 dB and
+``top_fmt_qam64_large`` at 0.80 dB, and ``top_fmt_qam32_small`` failed at
+1.61 dB (BER 1.313e-2 against an accepted 1.306e-2). On the present tree
+``top_fmt_qam32_small`` passes at 1.60 dB, inside its allowance of 1.5 dB
+plus three standard deviations of the count, so it left the list of known
+failures with that small margin (``make sim TEST=...``).
+
 Monitor pilot-aided SNR
 ^^^^^^^^^^^^^^^^^^^^^^^
 

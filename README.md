@@ -169,7 +169,6 @@ or `make regress` and fail neither. Each is measured in
 `doc/verification.rst` under "Known failures in detail".
 
 - Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB and fails the floor check of BER below 1e-5, because the refined phase still follows the Wiener phase noise over A = 96 (`make penalty`).
-- `top_fmt_qam32_small` is 1.61 dB from theory against 1.5 dB, failing by 0.5% of its BER bound, because it runs 1.06 dB below the Es/N0 where theory reaches 1e-3 and the carrier phase estimate loses 1.2 dB there.
 - In 32QAM at A = 96, `cpr_slip_large` finds 157 decision errors after the refinement against 143 from the PCPE stage, because a neighbour between the two sides of a carrier step still pulls the sub-block next to it.
 - `top_fmt_qam32_large` does not lock within 2,000,000 symbols, because its test runs the timing step for 6,000 cycles at kp = 2, which with the 3,272-cycle frequency step of the three coarse stages leaves too little time (`make regress`).
 - The pilot-aided SNR reads about 0.25 dB high for QPSK at 8 dB and 0.39 dB at 7.3 dB, because blocks with a pilot bit error are left out of the pilot sums (design review).
