@@ -137,11 +137,11 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | Model against its floating-point twin at BER 1e-2, equalizer to LLRs | 0.3 dB | 0.05 dB at most, every format of both builds, and 0.10 dB at most in `model_rx_accuracy` | `make accuracy`, `make regress` | yes |
 | Whole chain from the ADC against its twin at BER 1e-2 | 0.3 dB | 0.10 dB at most, large-build 32QAM 0.13 dB from the default start | `make accuracy` | yes |
 | Reconfiguration, BER after the boundary over steady state | 1.5, lock kept | format 0.695 to 1.239 and 0.676 to 1.233 (32QAM, 64QAM), window 0.927 to 0.990 and 0.904 to 1.081 (32QAM, 64QAM), half-sample bank change 0.979 to 1.262, no loss of lock | `make regress` (`top_reconfig_*`, `top_reconfig_half_*`, `top_switch_*`, `top_window_*`) | yes |
-| Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small | `make acquisition` | QPSK yes, large-build 32QAM no (2,357,888) |
+| Cold start at -2.5, 0 and +2.5 GHz | 2,000,000 symbols | QPSK 1,466,240 to 1,507,200 large, 671,360 to 712,320 small; with the three coarse stages 1,481,344 large and 683,136 small in every format, large-build 32QAM 1,768,064 to 1,800,832, and 1,841,792 in `top_acquire_qam32_large` | `make acquisition` (its program, `case` scenario), `make regress` | yes |
 | Relock | 2,000,000 symbols | 929,664 large and 484,224 small at most | `make acquisition` | yes |
 | Penalty against theory at BER 1e-3 on AWGN and 200 kHz phase noise | 1.0 dB QPSK and 16QAM, 1.5 dB 32QAM and 64QAM, no floor | QPSK 0.09 and 0.18 dB, 16QAM 0.27 and 0.74 dB, 32QAM 1.06 and 1.14 dB (large and small), 64QAM 0.50 dB, 64QAM floor 6e-6 to 9e-6 | `make penalty` | no, 64QAM floor, small-build 32QAM 1.69 dB on one channel draw |
 | Residual frequency after hand-over, and under a drift of 1e12 Hz/s | 256 units (wander: 256 large at 64QAM, 430 small at 32QAM) | lag under the drift -0.73 (P = 32), 0.47 (small) and -3.03 (large), peak 243 large and 494 small as the drift starts, top level -31.7, -63.5 and -14.4, wander 58.2 rms large and 262.7 small | `make regress` (`freq_drift_*`, `freq_wander_*`, `top_loops_converge_*`) | large yes, small no during the drift transient |
-| BER after lock | 1e-2 | QPSK 1.82e-3 large and 1.91e-3 small, 16QAM 5.93e-3, 32QAM 9.45e-3 at P = 32 and 7.62e-3 small, 64QAM 5.26e-3 large and 6.77e-3 at P = 32 | `make acquisition`, `make regress` (`top_acquire_*`) | no, large-build 32QAM |
+| BER after lock | 1e-2 | QPSK 1.82e-3 large and 1.91e-3 small, 16QAM 5.93e-3, 32QAM 9.45e-3 at P = 32 and 7.62e-3 small, 64QAM 5.26e-3 large and 6.77e-3 at P = 32, large-build 32QAM 1.65e-1 | `make acquisition`, `make regress` (`top_acquire_*`) | no, large-build 32QAM |
 | Common tap phase after lock, and tap rows under a Y-only carrier phase | 0.1 rad per 131,072 symbols | 0.0273 rad for a row, 0.0492 rad between the rows, no interval BER over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
 | Coverage of the CI tier | 90% of lines and branches, every cover point | 99.5% of 2,584 lines, 98.8% of 1,102 branches, 124 of 124 cover points | `make test` | yes |
@@ -170,7 +170,10 @@ or `make regress` and fail neither. Each is measured in
 
 - Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB and fails the floor check of BER below 1e-5, because the refined phase still follows the Wiener phase noise over A = 96 (`make penalty`).
 - In 32QAM at A = 96, `cpr_slip_large` finds 157 decision errors after the refinement against 143 from the PCPE stage, because a neighbour between the two sides of a carrier step still pulls the sub-block next to it.
-- `top_fmt_qam32_large` does not lock within 2,000,000 symbols, because its test runs the timing step for 6,000 cycles at kp = 2, which with the 3,272-cycle frequency step of the three coarse stages leaves too little time (`make regress`).
+- `top_acquire_qam32_large` reaches its first valid LLR after 1,841,792 symbols but runs at a BER of 1.65e-1 over the two superframes after lock, because large-build 32QAM has not settled by then (the harness shows 1.2e-2 to 3.7e-1 there, before and after the coarse change), not traced further.
+- `top_fmt_qam32_large` locks after 2.23 million symbols from reset release, then keeps its frame at 1.32 dB, because its test writes the dispersion bank for 2,565 cycles and runs the timing step 6,000 cycles at kp = 2 before the 3,272-cycle frequency step.
+- In the large-build loops scenario of `make acquisition` a one-symbol slip at cycle 19,966 loses the frame instead of taking one alignment step, which the earlier coarse estimate shows alike when it locks at the same time.
+- The frequency unit's new RTL (`msl_freq_level`, `msl_freq_sat` and the coarse stages) has no mutant rows, because the rows drawn over the frequency tracker came before it.
 - The pilot-aided SNR reads about 0.25 dB high for QPSK at 8 dB and 0.39 dB at 7.3 dB, because blocks with a pilot bit error are left out of the pilot sums (design review).
 - `MON_EVM_COUNT` saturates like every monitor counter, so after 2^32 intervals (76 minutes at `MON_INTERVAL` = 512) its before-and-after check no longer detects a torn read of the sums (design review).
 - A bank change that moves one, two or four samples of residual dispersion gives a BER ratio of 1.505, 2.410 and 10.773 against 1.5, because such a move is beyond the specification's half-sample limit (`top_reconfig_minus_small`, `top_reconfig_residual2_p32`, `top_reconfig_residual4_p32`).
