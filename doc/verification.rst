@@ -4240,8 +4240,8 @@ header. Every sum read is also compared with the model.
      - not supported
 
 These are the judged points of ``top_monitor_p32`` and
-``top_monitor_small`` on the RTL with pilot sums, and every one is inside
-its bound. Five small-build readings and one P = 32 reading lie more than 0.5 dB
+``top_monitor_small`` on the RTL with pilot sums, every one is inside its
+bound, and both tests pass (111 s and 127 s of run time). Five small-build readings and one P = 32 reading lie more than 0.5 dB
 below the channel, inside the penalty budget. Outside the BER range the
 reading falls further below the channel as the implementation floor takes
 over (64QAM at 26 dB reads -1.06 and -1.13 dB at P = 32), and 32QAM at 17 dB,
