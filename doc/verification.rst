@@ -4616,6 +4616,13 @@ where theory gives a BER of 1.7e-2, reads about 2.4 to 3.1 dB low. Those
 points are printed and not judged. ``top_monitor_large`` was not run on this
 RTL.
 
+On the present tree ``top_monitor_large`` passes too, with every judged
+pilot-aided reading between 0.73 dB below and 0.05 dB above the channel
+(QPSK at 8 dB: -0.07 and +0.05 dB over 1,824 pilots, because blocks with a
+pilot error are left out). Its decision-directed SNR reads 8.59 and 8.57 dB
+there against 8.09 for the ideal receiver. Both monitor tests have left the
+list of known failures (``make sim TEST=...``).
+
 Pull-in saturation burst
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
