@@ -2128,6 +2128,30 @@ where they are the wall time of ``make pnr``.
      - 6,271
      - 0
      - 31
+   * - cpr_cov_large
+     - ``msl_cpr_cov``
+     - large
+     - 8,540
+     - 1000.3
+     - 419.6
+     - 34.9
+     - 1282.9
+     - 15.9
+     - 8,312
+     - 0
+     - 22
+   * - cpr_product_large
+     - ``msl_cpr_product``
+     - large
+     - 1,230
+     - 139.6
+     - 1033.1
+     - 19.4
+     - 1556.2
+     - 17.1
+     - 1,218
+     - 0
+     - 4
 
 The rows from ``regs_apb`` to ``cordic_freq`` were laid out on the tree whose
 RTL is that of the last complete ``make regress``, ``regs_apb`` with the hold
@@ -2148,12 +2172,12 @@ that of the present tree. The last seven rows, from ``cpr_slicer`` on, were
 laid out on an unchanged clone of the tree whose last commit is "Record the
 CI run of the refined carrier recovery". Their routed-net counts and every
 area but that of ``cpr_slicer`` were not recorded, but every net with two or
-more pins was routed. The four rows after them, from ``cpr_product_small``
+more pins was routed. The six rows after them, from ``cpr_product_small``
 on, were laid out on the same clone with two threads, and their minutes are
 the wall time of ``make pnr``. The ``regs_small`` layout is therefore of the
 register file before the pilot sums, which added seven registers, and the
 ``monitor`` row above is of the monitor before its four pilot sums. Every
-routed net of these 40 layouts has its wire and none misses at either
+routed net of these 42 layouts has its wire and none misses at either
 corner.
 The hold margins are small, 2.8 to 54.0 ps. The pins of each module are placed
 by the flow, not by its parent, so the wires between modules are not covered.
@@ -2163,17 +2187,16 @@ net with no DRC violation but ended with -3.9 ps of hold slack at the slow
 corner, on the reset removal check of a counter flop. It passes with the hold
 margin given above.
 
-These are 40 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
+These are 42 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
 was stopped by the out-of-memory killer in detailed routing at 7.6 GB, and
 ``ctrl_large`` and ``fft_bfly_shift1`` were still running when an earlier
-series of layouts ended. ``cpr_cov_large`` was still running when this
+series of layouts ended. ``refine_window_large`` was still running when this
 series ended. The other lines were not run for lack of machine time, so these
-10 have no passing layout yet:
+8 have no passing layout yet:
 
 ``fft_bfly_shift1``, ``eq_tree_lane_large``, ``eq_tree_lane_small``,
-``cpr_cov_large``, ``cpr_window_large``, ``refine_window_large``,
-``cpr_product_large``, ``ctrl_large``, ``ctrl_small`` and
-``demap_llr_small``.
+``cpr_window_large``, ``refine_window_large``, ``ctrl_large``, ``ctrl_small``
+and ``demap_llr_small``.
 
 ``cordic_cpr`` is laid out at the 31-bit width of the window sums that the
 carrier recovery now feeds its CORDIC. An earlier layout of its 28-bit

@@ -5026,11 +5026,10 @@ module (+217.7 ps and +87.4 ps) and not in a whole ``make synth``, and the
 equalizer's rescale at ``TAG_PRE`` was not timed again. A whole run takes
 about an hour of a loaded machine.
 
-``make pnr`` passes 40 of the 50 lines of ``syn/pnr/blocks.list``. These 10
+``make pnr`` passes 42 of the 50 lines of ``syn/pnr/blocks.list``. These 8
 have no passing layout: ``fft_bfly_shift1``, ``eq_tree_lane_large``,
-``eq_tree_lane_small``, ``cpr_cov_large``, ``cpr_window_large``,
-``refine_window_large``, ``cpr_product_large``, ``ctrl_large``, ``ctrl_small``
-and ``demap_llr_small``. They were not run to the end for lack of machine
+``eq_tree_lane_small``, ``cpr_window_large``, ``refine_window_large``,
+``ctrl_large``, ``ctrl_small`` and ``demap_llr_small``. They were not run to the end for lack of machine
 time, and ``demap_llr_small`` was stopped by the out-of-memory killer in
 detailed routing at 7.6 GB. The ``monitor`` and ``regs_small`` layouts are of
 the RTL before the pilot sums. The units that hold lanes are not laid out,

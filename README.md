@@ -159,7 +159,7 @@ every figure are in `doc/implementation.rst`.
 |---|---|---|
 | `make synth`, earlier flow with hand-written lane models | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
 | `make synth SYNTH_TOP=... SYNTH_BUILDS=...`, present flow with extracted lane models, single units | small `msl_ctrl` at 87.2 ps on the APB path from `msl_regs` through `msl_seq` back into `msl_regs`; `msl_frame` (1,083.3 ps) and `msl_cdc` (162.1 ps, 4.89 million cells) at P = 32 | yes, for the units run |
-| `make pnr` | 40 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
+| `make pnr` | 42 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation | partly |
 | `make gate` | every unit's netlist at P = 32 leaves reset from X with every control output known, seven units in parts; `top_e2e_p32` passes with the control, frame, frequency and ingest netlists in place | partly |
 
 ## Known issues
@@ -188,7 +188,7 @@ or `make regress` and fail neither. Each is measured in
 - `.ci/run` takes 32 min 31 s on 8 cores against the half hour aimed at, because coverage adds about 60% to the tier, and its two-core wall time was not measured again.
 - The quartic and tap-bank fixes were timed only module by module, and the equalizer rescale at `TAG_PRE` not again, because a whole `make synth` takes about an hour of a loaded machine.
 - The whole-build `make synth` figures come from the earlier flow with hand-written lane models, because the present flow was run only on single units, a whole run taking about an hour of a loaded machine.
-- `make pnr` has no passing layout for 10 of its 50 lines (`fft_bfly_shift1`, both lane adder trees, the large `cpr_cov`, `cpr_window`, refinement window and product lines, both `ctrl` and `demap_llr_small`), because machine time ran out and `demap_llr_small` ran out of memory in detailed routing.
+- `make pnr` has no passing layout for 8 of its 50 lines (`fft_bfly_shift1`, both lane adder trees, the large `cpr_window` and refinement window, both `ctrl` and `demap_llr_small`), because machine time ran out and `demap_llr_small` ran out of memory in detailed routing.
 - The `monitor` and `regs_small` layouts are of the RTL before the pilot sums, which added four sums to `msl_monitor` and seven registers to `msl_regs`, because no layout was run after that change (`make pnr`).
 - The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks (`make pnr`).
 - Seven units were taken through reset in parts, the unit netlist with the RTL of its lanes and each lane netlist alone, because Icarus needs about 11 KB per cell and their netlists hold 606,820 to 8.9 million cells (`make gate`).
