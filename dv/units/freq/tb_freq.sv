@@ -201,8 +201,10 @@ module tb_freq;
     symbol_index += P;
   endtask
 
-  // Signed field of a bus
+  // Signed field of a bus, kept out of line, because every inlined call of tick would copy it
+  // into the unrolled lane loops of one function that takes the C++ compiler about 9 GB
   function automatic int field(input logic [W_SYM_BUS-1:0] bus, input int index);
+    /*verilator no_inline_task*/
     return int'($signed(bus[index*W_SYM+:W_SYM]));
   endfunction
 
