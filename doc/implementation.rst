@@ -2190,8 +2190,8 @@ margin given above.
 These are 42 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
 was stopped by the out-of-memory killer in detailed routing at 7.6 GB, and
 ``ctrl_large`` and ``fft_bfly_shift1`` were still running when an earlier
-series of layouts ended. ``refine_window_large`` was still running when this
-series ended. The other lines were not run for lack of machine time, so these
+series of layouts ended. ``refine_window_large`` was stopped in this series
+to free the machine for the CI run. The other lines were not run for lack of machine time, so these
 8 have no passing layout yet:
 
 ``fft_bfly_shift1``, ``eq_tree_lane_large``, ``eq_tree_lane_small``,
