@@ -4983,11 +4983,19 @@ saturation burst and Monitor pilot-aided SNR).
 CI budget and coverage
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The clean ``.ci/run`` of the present tree took 32 min 31 s on 8 cores and
-8,397 processor seconds, which is 76% of the budget of 11,000. The wall time
-is over the half hour aimed at, because coverage adds about 60% to the
-builds and runs of the tier. No two-core run of the present tree was made,
-so its two-core wall time is not measured.
+The clean ``.ci/run`` of the present tree took 28 min 11 s on 8 cores and
+7,653 processor seconds, which is 70% of the budget of 11,000, with a peak of
+5.3 GB. An earlier run of the same tree failed in its mutant step, because four
+copies rebuilt the frequency testbench at once and each build took 11 GB,
+so the out-of-memory killer stopped two of them. The field reads of that
+testbench are now kept out of line, which cuts its build to 4.2 GB. The run
+before the coarse stages took 32 min 31 s and 8,397 processor seconds, over
+the half hour aimed at, because coverage adds about 60% to the builds and
+runs of the tier. The present run is inside the half hour. The tier passed 52
+tests with ``top_acquire_burst_p32`` failing as listed, coverage reached
+99.6% of 2,690 lines and 99.0% of 1,133 branches with every cover point, and
+the mutant step killed 34 rows and skipped 6 proved equivalent. No two-core
+run of the present tree was made, so its two-core wall time is not measured.
 
 The last two-core run, described under Simulation build, took 10,808
 processor seconds and 1 h 37 min 22 s against 11,000 and 100 minutes, on a
