@@ -185,7 +185,7 @@ or `make regress` and fail neither. Each is measured in
 - No `make regress` of the present tree has run, and the last complete one, of the tree before the coarse-stage change, failed one test outside the list that was not named before its log was lost with the machine.
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the tap rows drift apart by 0.008 to 0.025 rad per interval, within 0.1, because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - A timing phase that dithers across a step leaves up to 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate, because only 6 bits of it reach the interpolator.
-- The two-core wall time of `.ci/run` was not measured on the present tree, because no two-core run was made, and its 8-core run took 28 min 11 s and 7,653 processor seconds.
+- The two-core wall time of `.ci/run` was not measured on the present tree, because the machine time went to the coarse-stage, saturation and pilot-sum runs (8 cores: 28 min 11 s, 7,653 processor seconds).
 - The quartic and tap-bank fixes were timed only module by module, and the equalizer rescale at `TAG_PRE` not again, because a whole `make synth` takes about an hour of a loaded machine.
 - The whole-build `make synth` figures come from the earlier flow with hand-written lane models, because the present flow was run only on single units, a whole run taking about an hour of a loaded machine.
 - `make pnr` has no passing layout for 8 of its 50 lines (`fft_bfly_shift1`, both lane adder trees, the large `cpr_window` and refinement window, both `ctrl` and `demap_llr_small`), because machine time ran out and `demap_llr_small` ran out of memory in detailed routing.
