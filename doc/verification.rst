@@ -4209,7 +4209,9 @@ planted-bug copy has shown that the three new cases fail without the rules.
 Dense formats at the top level
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-With the refinement passes in the RTL, 32QAM is 2.03 dB from theory at its
+These tests now pass at the demapper's LLR scale (see Top-level 32QAM and
+64QAM gap below), and this paragraph describes them at the scale of 16 they
+used before. With the refinement passes in the RTL, 32QAM is 2.03 dB from theory at its
 operating point in ``top_fmt_qam32_p32`` and 2.11 dB in
 ``top_fmt_qam32_small``, and 64QAM is 2.19 dB in ``top_fmt_qam64_p32``,
 against the budget of 1.5 dB. ``top_fmt_qam64_large`` passes at 1.56 dB,
