@@ -397,6 +397,13 @@ The cycle counts of both synchronizers and the first access after each
 reset are given in ``doc/units/ctrl.rst``. Hold ``rst_n`` low for at least
 four cycles after power-up.
 
+The ADC input may carry a signal, with ``adc_valid`` high, from the cycle
+after ``rst_n`` is released, while you program the settings. The
+Gram-Schmidt estimators of the ingest unit adapt on it from that cycle, and
+every estimator and loop setting resets to a stable value (section "Shadow
+settings" of the register map), so the receiver locks and decodes without
+error whether the signal arrives before or after your first apply.
+
 The register map follows.
 
 .. include:: registers.rst

@@ -234,7 +234,7 @@ Address map
    * - 0x100 to 0x124
      - ``CFG_*``
      - RW
-     - 0 (``CFG_FRQ`` 0x00030106)
+     - See "Shadow settings"
      - Shadow settings
    * - 0x140 to 0x18C
      - ``CFG_LABEL0`` to ``CFG_LABEL19``
@@ -671,12 +671,37 @@ small build and 512 in the large build.
 Shadow settings
 ---------------
 
-Every field of the shadow set resets to zero, apart from the gains of
-``CFG_FRQ``, which reset to KC = 6, KP = 1 and KI = 3 (0x00030106). These are
-the gains that the frequency unit recommends. Zero gains would apply every
-single-block estimate at full gain and leave a noisy frequency word. The
-staging window at 0x200 has the same layout and the same reset values, and
-shows what the units load at the next commit.
+The estimator and loop settings reset to stable values, and every other
+field of the shadow set resets to zero. The Gram-Schmidt estimators adapt
+from the release of reset, and a loop runs with the reset value of its gain
+when ``START`` comes before an apply or when you apply without writing its
+register. A zero shift gives the largest step or gain, at which the
+Gram-Schmidt estimators and the frequency loop are unstable. The reset values
+are the settings of the testbench's cold starts, and the units' active copies
+reset to the same values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Register
+     - Reset
+     - Fields
+   * - ``CFG_ING``
+     - 0x00000800
+     - ``DC_SHIFT`` 0, ``GS_SHIFT`` 8
+   * - ``CFG_TIM``
+     - 0x00000002
+     - ``KP`` 2, ``KI`` 0
+   * - ``CFG_EQ``
+     - 0x00080907
+     - ``MU_CMA`` 7, ``MU_RDE`` 9, ``MU_DD`` 8
+   * - ``CFG_FRQ``
+     - 0x00030106
+     - ``KC`` 6, ``KP`` 1, ``KI`` 3
+
+The staging window at 0x200 has the same layout and the same reset values,
+and shows what the units load at the next commit.
 
 .. list-table::
    :header-rows: 1
@@ -711,7 +736,7 @@ shows what the units load at the next commit.
      - ``CFG_ING``
      - 11:8
      - ``GS_SHIFT``
-     - Gram-Schmidt step shift
+     - Gram-Schmidt step shift, 3 or more (see the ingest specification)
    * - 0x108 to 0x114
      - ``CFG_SKEW0`` to ``CFG_SKEW3``
      - 9:0
@@ -731,8 +756,8 @@ shows what the units load at the next commit.
      - ``CFG_FRQ``
      - 4:0, 12:8, 20:16
      - ``KC``, ``KP``, ``KI``
-     - Frequency loop averaging, pull-in gain and hold gain, reset to 6, 1
-       and 3. ``KI`` also sets the drift gain 2^-(2 KI + 2).
+     - Frequency loop averaging, pull-in gain and hold gain. ``KI`` also
+       sets the drift gain 2^-(2 KI + 2).
    * - 0x124
      - ``CFG_DMP_SCALE``
      - 5:0, 13:8, 21:16, 29:24

@@ -144,7 +144,8 @@ Settings
 The unit keeps its own active copy of four fields of ``reg_stg_cfg``. It
 loads them from ``reg_stg_cfg`` in the cycle in which the block on its input
 carries ``TAG_COMMIT``, so that block and every later one use the new values.
-All four reset to zero.
+The format resets to QPSK and the step size codes to the reset values of
+``CFG_EQ`` (7 for CMA, 9 for RDE and 8 for DD).
 
 .. list-table::
    :header-rows: 1

@@ -765,9 +765,11 @@ Reset
 
 ``rst_n`` clears θ, F, Fa, Fi, D, the pending TRACK steps, the accumulator,
 the block count, the blank count, the stage S (A), the count of TRACK
-results, the pending rescale of D, the registered mode (HOLD), the gains, the
-format and its pipeline, the level Lv with its accumulator, count and window
+results, the pending rescale of D, the registered mode (HOLD), the format and
+its pipeline, the level Lv with its accumulator, count and window
 edges, the taint of the window and its pipeline, and every tag flop in the
-pipeline. Data flops are not reset. An output block
+pipeline. It sets the gains to KC = 6, KP = 1 and KI = 3, the reset values of
+``CFG_FRQ``, because the loop is unstable at KC = 0 and KI = 0 and may run
+before the first commit. Data flops are not reset. An output block
 before the pipeline has filled carries the reset tag, which has TAG_VALID
 clear.

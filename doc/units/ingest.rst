@@ -85,7 +85,8 @@ high, and block t uses the copy loaded by the last apply in a cycle not
 later than t. So the block on the ADC ports in the apply cycle is the first
 block that uses the new values, in every step below, including the samples of
 earlier blocks that its skew filter reaches back to. The active copy resets
-to zero.
+to the reset values of the register specification (skew and DC shift 0,
+GS shift 8).
 
 Input and saturation
 --------------------
@@ -187,14 +188,23 @@ The step taken per block is the sum over 32 samples divided by 2^(s + 8) and
 rounded half up, so the adaptation rate scales with the signal power. A
 truncated step would bias both loops by half an LSB per block. They would
 then settle with an I-Q correlation near 0.2 and a Q gain near 0.87, an
-image about 18 dB below the signal that the equalizer cannot remove. Note that both loops see
-their own update only nine or ten blocks later, which you must allow for when
-you choose a small s.
+image about 18 dB below the signal that the equalizer cannot remove.
+
+Both loops see their own update only nine or ten blocks later. Near the
+target the loop gain per block is about P_q / 2^(s + 16) for g and
+P_i / 2^(s + 17) for c, where P_i and P_q are the mean squares of i and qg,
+and a loop that waits nine blocks for its update is unstable above a gain of
+0.165. A full-scale square signal (P = 65,536) therefore needs s of 3 or more,
+and an ordinary 16QAM loading with its outer points at +-96 codes
+(P_q = 20,480) is unstable at s = 0 and s = 1. Keep s at 3 or more. The
+estimators adapt from the release of reset, before any apply, so s resets to
+8. At s = 8 the gain is 0.0012 at that loading, and g settles in about 800
+blocks.
 
 Reset and loss of signal
 ------------------------
 
-The reset state holds zero active settings, zero DC accumulators, c = 0,
+The reset state holds the reset active settings, zero DC accumulators, c = 0,
 g = 16384, ``ing_valid`` low and ``ing_sat`` zero. The skew filter history
 resets to zero codes. During the first L_ING cycles after reset the sample
 outputs carry no block and their value is undefined. A lost block enters the

@@ -199,7 +199,7 @@ Gains and loop delay
 The gain shifts kp (``CFG_TIM_KP``, 5 bits at 14) and ki (``CFG_TIM_KI``,
 5 bits at 19) are loaded from ``reg_stg_cfg`` at the edge that ends a cycle
 with ``seq_tim_apply`` high. A TED in that cycle already uses the new gains.
-Both reset to zero.
+They reset to kp = 2 and ki = 0, the reset values of ``CFG_TIM``.
 
 A block on the timing input in cycle t leaves the unit at t + L_TIM. The
 dispersion unit returns its TED L_TED cycles after the block reaches its
@@ -301,6 +301,6 @@ tag and the block leave together.
 Reset
 -----
 
-Reset sets T = 0, F = 0, the gains, ``tim_range_err``, ``tim_status`` and
-``tim_tag`` to zero. The sample outputs are undefined in the first
+Reset sets T = 0, F = 0, ``tim_range_err``, ``tim_status`` and ``tim_tag``
+to zero and the gains to kp = 2 and ki = 0. The sample outputs are undefined in the first
 L_TIM + 2 cycles after reset, because the interpolator history is not reset.

@@ -84,6 +84,16 @@ extern "C" {
 #define MSL_CFG_FRQ_KP_LSB 41
 #define MSL_CFG_FRQ_KI_LSB 46
 #define MSL_CFG_ING_SKEW_LSB 55
+/* Reset values of the estimator and loop settings */
+#define MSL_CFG_ING_GS_SHIFT_RESET 8
+#define MSL_CFG_TIM_KP_RESET 2
+#define MSL_CFG_TIM_KI_RESET 0
+#define MSL_CFG_EQ_MU_CMA_RESET 7
+#define MSL_CFG_EQ_MU_RDE_RESET 9
+#define MSL_CFG_EQ_MU_DD_RESET 8
+#define MSL_CFG_FRQ_KC_RESET 6
+#define MSL_CFG_FRQ_KP_RESET 1
+#define MSL_CFG_FRQ_KI_RESET 3
 #define MSL_CFG_DMP_SCALE_LSB 95
 #define MSL_CFG_DMP_LABEL_LSB 128
 #define MSL_LBL_QPSK_OFS 0

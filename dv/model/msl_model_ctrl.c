@@ -8,9 +8,6 @@
 #define CTRL_ID 0x4D534C01u
 #define CTRL_STEP_RESET 0xFFFF0100u
 #define CTRL_FRM_LOSS_RESET 4
-#define CTRL_FRQ_KC_RESET 6
-#define CTRL_FRQ_KP_RESET 1
-#define CTRL_FRQ_KI_RESET 3
 #define CTRL_TAP_READ_WAIT 4
 #define CTRL_VALID_HISTORY 32
 
@@ -225,9 +222,15 @@ static void bus_reset(msl_ctrl_model_t *model) {
 /* Reset value of a settings set */
 static void cfg_reset(uint32_t *cfg) {
   memset(cfg, 0, MSL_CFG_WORDS * sizeof(uint32_t));
-  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KC_LSB, 5, CTRL_FRQ_KC_RESET);
-  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KP_LSB, 5, CTRL_FRQ_KP_RESET);
-  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KI_LSB, 5, CTRL_FRQ_KI_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_ING_GS_SHIFT_LSB, MSL_W_SHIFT, MSL_CFG_ING_GS_SHIFT_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_TIM_KP_LSB, MSL_W_GAIN, MSL_CFG_TIM_KP_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_TIM_KI_LSB, MSL_W_GAIN, MSL_CFG_TIM_KI_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_EQ_MU_CMA_LSB, 4, MSL_CFG_EQ_MU_CMA_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_EQ_MU_RDE_LSB, 4, MSL_CFG_EQ_MU_RDE_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_EQ_MU_DD_LSB, 4, MSL_CFG_EQ_MU_DD_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KC_LSB, MSL_W_GAIN, MSL_CFG_FRQ_KC_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KP_LSB, MSL_W_GAIN, MSL_CFG_FRQ_KP_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KI_LSB, MSL_W_GAIN, MSL_CFG_FRQ_KI_RESET);
 }
 
 static void core_reset(msl_ctrl_model_t *model) {

@@ -126,9 +126,9 @@ static void eq_reset(msl_equalizer_model_t *m) {
   m->rdata = 0;
   m->since_reset = 0;
   m->fmt = 0;
-  m->mu_cma = 0;
-  m->mu_rde = 0;
-  m->mu_dd = 0;
+  m->mu_cma = MSL_CFG_EQ_MU_CMA_RESET;
+  m->mu_rde = MSL_CFG_EQ_MU_RDE_RESET;
+  m->mu_dd = MSL_CFG_EQ_MU_DD_RESET;
   memset(m->hist, 0, sizeof(m->hist));
   memset(m->slot, 0, sizeof(m->slot));
   eq_cancel_updates(m);

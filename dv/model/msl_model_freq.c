@@ -267,6 +267,9 @@ static void freq_reset(msl_freq_model_t *model) {
   msl_geom_t geom = model->geom;
   memset(model, 0, sizeof(*model));
   model->geom = geom;
+  model->kc = MSL_CFG_FRQ_KC_RESET;
+  model->kp = MSL_CFG_FRQ_KP_RESET;
+  model->ki = MSL_CFG_FRQ_KI_RESET;
 }
 
 void msl_freq_peek(const msl_freq_model_t *model, int rst_n, msl_freq_out_t *out) {

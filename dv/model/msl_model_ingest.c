@@ -59,6 +59,7 @@ static void ingest_reset(msl_ingest_model_t *m) {
   static const uint32_t zero[MSL_CFG_WORDS] = {0};
   int k, lane, pol;
   ingest_load(m, zero);
+  m->gs_shift = MSL_CFG_ING_GS_SHIFT_RESET;
   memset(m->history, 0, sizeof(m->history));
   for (lane = 0; lane < 4; lane++) m->acc[lane] = 0;
   for (pol = 0; pol < 2; pol++) {

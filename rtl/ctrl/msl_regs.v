@@ -128,13 +128,16 @@ module msl_regs (
   localparam [31:0] ID_VALUE = 32'h4D534C01;
   localparam [31:0] STEP_RESET = 32'hFFFF0100;
   localparam [3:0] FRM_LOSS_RESET = 4'd4;
-  localparam [W_GAIN-1:0] FRQ_KC_RESET = 5'd6;
-  localparam [W_GAIN-1:0] FRQ_KP_RESET = 5'd1;
-  localparam [W_GAIN-1:0] FRQ_KI_RESET = 5'd3;
   localparam [W_CFG-1:0] CFG_RESET =
-      ({{(W_CFG - W_GAIN) {1'b0}}, FRQ_KC_RESET} << CFG_FRQ_KC_LSB)
-      | ({{(W_CFG - W_GAIN) {1'b0}}, FRQ_KP_RESET} << CFG_FRQ_KP_LSB)
-      | ({{(W_CFG - W_GAIN) {1'b0}}, FRQ_KI_RESET} << CFG_FRQ_KI_LSB);
+      ({{(W_CFG - W_SHIFT) {1'b0}}, CFG_ING_GS_SHIFT_RESET} << CFG_ING_GS_SHIFT_LSB)
+      | ({{(W_CFG - W_GAIN) {1'b0}}, CFG_TIM_KP_RESET} << CFG_TIM_KP_LSB)
+      | ({{(W_CFG - W_GAIN) {1'b0}}, CFG_TIM_KI_RESET} << CFG_TIM_KI_LSB)
+      | ({{(W_CFG - 4) {1'b0}}, CFG_EQ_MU_CMA_RESET} << CFG_EQ_MU_CMA_LSB)
+      | ({{(W_CFG - 4) {1'b0}}, CFG_EQ_MU_RDE_RESET} << CFG_EQ_MU_RDE_LSB)
+      | ({{(W_CFG - 4) {1'b0}}, CFG_EQ_MU_DD_RESET} << CFG_EQ_MU_DD_LSB)
+      | ({{(W_CFG - W_GAIN) {1'b0}}, CFG_FRQ_KC_RESET} << CFG_FRQ_KC_LSB)
+      | ({{(W_CFG - W_GAIN) {1'b0}}, CFG_FRQ_KP_RESET} << CFG_FRQ_KP_LSB)
+      | ({{(W_CFG - W_GAIN) {1'b0}}, CFG_FRQ_KI_RESET} << CFG_FRQ_KI_LSB);
   localparam [W_STEP-1:0] STEP_IDLE = 4'd0;
 
   // Command bits

@@ -180,9 +180,9 @@ module msl_equalizer (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_fmt    <= 2'd0;
-      eq_mu_cma <= 4'd0;
-      eq_mu_rde <= 4'd0;
-      eq_mu_dd  <= 4'd0;
+      eq_mu_cma <= CFG_EQ_MU_CMA_RESET;
+      eq_mu_rde <= CFG_EQ_MU_RDE_RESET;
+      eq_mu_dd  <= CFG_EQ_MU_DD_RESET;
     end else if (eq_commit) begin
       eq_fmt    <= reg_stg_cfg[CFG_FMT_LSB+:2];
       eq_mu_cma <= reg_stg_cfg[CFG_EQ_MU_CMA_LSB+:4];

@@ -137,9 +137,9 @@ module msl_freq (
   // Gains and format change with the commit block
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frq_kc <= {W_GAIN{1'b0}};
-      frq_kp <= {W_GAIN{1'b0}};
-      frq_ki <= {W_GAIN{1'b0}};
+      frq_kc <= CFG_FRQ_KC_RESET;
+      frq_kp <= CFG_FRQ_KP_RESET;
+      frq_ki <= CFG_FRQ_KI_RESET;
       frq_format <= {W_FMT{1'b0}};
     end else if (eq_tag[TAG_COMMIT]) begin
       frq_kc <= frq_kc_loaded;

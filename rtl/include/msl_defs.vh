@@ -115,6 +115,19 @@ localparam integer LBL_QAM64_OFS = 232;
 localparam integer W_DMP_LABEL = 616;
 localparam integer W_CFG = CFG_DMP_LABEL_LSB + W_DMP_LABEL;
 
+// Reset values of the estimator and loop settings
+// Each is a stable setting, because the Gram-Schmidt estimators adapt from reset release and the
+// loops may start before software applies its own settings.
+localparam [W_SHIFT-1:0] CFG_ING_GS_SHIFT_RESET = 4'd8;
+localparam [W_GAIN-1:0] CFG_TIM_KP_RESET = 5'd2;
+localparam [W_GAIN-1:0] CFG_TIM_KI_RESET = 5'd0;
+localparam [3:0] CFG_EQ_MU_CMA_RESET = 4'd7;
+localparam [3:0] CFG_EQ_MU_RDE_RESET = 4'd9;
+localparam [3:0] CFG_EQ_MU_DD_RESET = 4'd8;
+localparam [W_GAIN-1:0] CFG_FRQ_KC_RESET = 5'd6;
+localparam [W_GAIN-1:0] CFG_FRQ_KP_RESET = 5'd1;
+localparam [W_GAIN-1:0] CFG_FRQ_KI_RESET = 5'd3;
+
 // Sequencer modes
 localparam [1:0] EQ_MODE_HOLD = 2'd0;
 localparam [1:0] EQ_MODE_CMA = 2'd1;

@@ -132,7 +132,7 @@ module msl_ing_gs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_pipe <= {(CTRL_LEN + 1) {1'b0}};
-      for (stage = 0; stage <= CTRL_LEN; stage = stage + 1) shift_pipe[stage] <= {W_SHIFT{1'b0}};
+      for (stage = 0; stage <= CTRL_LEN; stage = stage + 1) shift_pipe[stage] <= CFG_ING_GS_SHIFT_RESET;
     end else begin
       update_pipe   <= {update_pipe[CTRL_LEN-1:0], update_en};
       shift_pipe[0] <= gs_shift;

@@ -53,7 +53,7 @@ module msl_ingest (
     if (!rst_n) begin
       ing_skew     <= {LANES * W_SKEW{1'b0}};
       ing_dc_shift <= {W_SHIFT{1'b0}};
-      ing_gs_shift <= {W_SHIFT{1'b0}};
+      ing_gs_shift <= CFG_ING_GS_SHIFT_RESET;
     end else if (seq_ing_apply) begin
       ing_skew     <= reg_stg_cfg[CFG_ING_SKEW_LSB+:LANES*W_SKEW];
       ing_dc_shift <= reg_stg_cfg[CFG_ING_DC_SHIFT_LSB+:W_SHIFT];
@@ -89,7 +89,7 @@ module msl_ingest (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_pipe <= {L_ING{1'b0}};
-      for (stage = 2; stage <= GS_AT; stage = stage + 1) gs_shift_pipe[stage] <= {W_SHIFT{1'b0}};
+      for (stage = 2; stage <= GS_AT; stage = stage + 1) gs_shift_pipe[stage] <= CFG_ING_GS_SHIFT_RESET;
       for (stage = SAT_AT; stage <= L_ING; stage = stage + 1) sat_pipe[stage] <= {LANES{1'b0}};
     end else begin
       valid_pipe <= {valid_pipe[L_ING-1:1], adc_valid};

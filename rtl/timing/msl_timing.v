@@ -75,8 +75,8 @@ module msl_timing (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tim_kp <= {W_GAIN{1'b0}};
-      tim_ki <= {W_GAIN{1'b0}};
+      tim_kp <= CFG_TIM_KP_RESET;
+      tim_ki <= CFG_TIM_KI_RESET;
     end else if (seq_tim_apply) begin
       tim_kp <= reg_stg_cfg[CFG_TIM_KP_LSB+:W_GAIN];
       tim_ki <= reg_stg_cfg[CFG_TIM_KI_LSB+:W_GAIN];
