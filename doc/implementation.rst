@@ -88,6 +88,20 @@ because a whole 16x16 constant product missed the clock by up to 230.1 ps.
 The build totals use the constant-twiddle butterflies. No other multiplier
 coefficient reaches a module port as a constant.
 
+RAM wrappers
+~~~~~~~~~~~~
+
+Every RAM is placed behind one of two wrappers in ``rtl/common``,
+``msl_ram_1p`` with one port and ``msl_ram_1r1w`` with one read and one
+write port. Both read with one cycle of latency. ``rd_data`` of
+``msl_ram_1p`` shows the word of the last read (``en`` high, ``we`` low)
+from the next cycle and holds it through write and idle cycles. A wrapper
+is built of flops unless ``MSL_ASAP7_MACROS`` is defined and it holds more
+than 4,096 bits, in which case it is tiled from ASAP7 fakeram or
+register-file macros. The tiled ``msl_ram_1p`` keeps the read word only if
+the macro holds ``rd_out`` through a write, as the behavioural models in
+``dv/units/ram`` do.
+
 What the figures leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

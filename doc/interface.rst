@@ -85,7 +85,8 @@ Ports
    * - ``m_axis_tuser``
      - out
      - 2P + 12
-     - Payload mask, format, block index, superframe start, gap
+     - Payload mask [2P-1:0], format [2P+1:2P], block index [2P+9:2P+2],
+       superframe start [2P+10], gap [2P+11]
    * - ``m_axis_tlast``
      - out
      - 1

@@ -74,7 +74,7 @@ Address map
    * - 0x010
      - ``COMMIT_STATUS``
      - RO
-     - 0
+     - 0x00000008
      - Commit and bank state
    * - 0x014
      - ``IRQ_STATUS``
@@ -165,7 +165,7 @@ Address map
      - ``FRM_STATUS``
      - RO
      - 0
-     - Frame lock and the last frame found
+     - Frame lock and the frame position captured by the sequencer
    * - 0x090 to 0x09C
      - ``MON_SAT0`` to ``MON_SAT3``
      - RO
@@ -289,8 +289,10 @@ transfer ends with PSLVERR if any of them is refused.
      - Starts the cold-start sequence. Refused unless the sequencer is idle.
    * - 1
      - ``STOP``
-     - Returns the sequencer to idle and cancels a pending commit. In idle
-       it changes nothing, and ``SEQ_STATUS.STEP_CYCLES`` keeps counting.
+     - Returns the sequencer to idle and cancels a pending commit, which
+       sets ``IRQ_STATUS.COMMIT_CANCELLED``. In idle the sequencer stays
+       idle with ``SEQ_STATUS.STEP_CYCLES`` counting, and a pending commit
+       is still cancelled.
    * - 2
      - ``APPLY_NOW``
      - Stages the shadow set now and commits it on the next blocks.
@@ -410,7 +412,8 @@ one cycle later.
      - The integer delay moves by an alignment step
    * - 8
      - ``CD_WRITABLE``
-     - ``COMMIT_STATUS.CD_WRITABLE`` rises
+     - ``COMMIT_STATUS.CD_WRITABLE`` rises, at the end of the first cycle
+       in which it reads high. Its high level from reset sets nothing.
    * - 9
      - ``EVM_READY``
      - An EVM interval completes
@@ -522,13 +525,14 @@ cycles, for the step with code n. A new value is used from the next cycle.
      - ``frm_locked``
    * - ``FRM_STATUS``
      - 15:8
-     - Lane offset of the last frame found
+     - Lane offset (``frm_offset``) that the sequencer captured when FRAME
+       last advanced, new from the cycle after that advance
    * - ``FRM_STATUS``
      - 16
-     - Swap flag of the last frame found
+     - Swap flag (``frm_swap``) captured at the same advance
    * - ``FRM_STATUS``
      - 31:24
-     - Block index reported with the last frame found
+     - Block index (``frm_sf_bidx``) captured at the same advance
 
 An accepted ``CD_DATA`` write drives ``reg_cd_wr_en`` for one cycle with
 ``CD_ADDR.BANK``, ``CD_ADDR.ADDR`` and the data, and then increments
@@ -560,9 +564,9 @@ Monitor registers
 -----------------
 
 Every ``MON_*`` counter is 32 bits and saturates at 2^32-1. ``CMD.CNT_CLEAR``
-reaches the counters in the cycle after its access cycle (a+2), like every
-command pulse. They read zero at the end of that cycle, and events that reach
-a counter in it are not counted. The EVM interval restarts in a+2 as well,
+reaches the counters in the cycle after its access cycle (a+2). They read
+zero at the end of that cycle, and events that reach a counter in it are not
+counted. The EVM interval restarts in a+2 as well,
 after a ``CNT_CLEAR`` or a write of ``MON_INTERVAL``. The EVM sums are 48
 bits, split into ``_LO`` (bits 31:0) and ``_HI`` (bits 47:32 in 15:0), at
 offsets 0x0C4 (``ERR_X``), 0x0CC (``ERR_Y``), 0x0D4 (``REF_X``) and 0x0DC

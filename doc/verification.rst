@@ -3768,6 +3768,135 @@ small build and 0.42 dB in the large build, so the tap count accounts for
 about 0.17 dB of the small build's 32QAM penalty there. For 16QAM the
 difference is 0.07 dB and for QPSK 0.02 dB.
 
+Small windows on a clean channel
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The clean-channel BER of 16QAM, 32QAM and 64QAM at A = 32, 64 and 96 in the
+carrier recovery specification (section Estimate accuracy) comes from the
+penalty harness, built with the gcc line of ``PENALTY_BUILD`` as ``make
+penalty`` builds it. Each run is
+
+.. code-block:: none
+
+   penalty P format=F channel=awgn window=W esn0=60 seed=S min=200 max=200 errors=1000000000000
+
+with P = 128 or 64, F = 1, 2 or 3, W the ``CPR_A`` code (0, 1 and 2 for
+A = 32, 64 and 96) and four channel draws (S = 1 to 4). The channel is AWGN
+at Es/N0 60 dB without phase noise, dispersion, rotation, skew or offsets.
+Each run starts cold with the format and A of the run, settles for 8
+superframes after its first valid LLR and scores 200 superframes, so every
+row below counts 800 superframes. No run lost lock, and the 60 runs took 1,087 processor
+seconds, two at a time.
+
+.. list-table:: Clean-channel runs, four draws of 200 superframes each
+   :header-rows: 1
+
+   * - Build
+     - Format
+     - A
+     - Bit errors
+     - Bits
+     - Sub-blocks turned past 45°
+   * - large
+     - 16QAM
+     - 32
+     - 180
+     - 50,207,104
+     - 0
+   * - large
+     - 16QAM
+     - 64
+     - 0
+     - 50,207,104
+     - 0
+   * - large
+     - 16QAM
+     - 96
+     - 0
+     - 50,207,104
+     - 0
+   * - large
+     - 32QAM
+     - 32
+     - 93,030
+     - 62,758,880
+     - 5
+   * - large
+     - 32QAM
+     - 64
+     - 65
+     - 62,758,880
+     - 0
+   * - large
+     - 32QAM
+     - 96
+     - 0
+     - 62,758,880
+     - 0
+   * - large
+     - 64QAM
+     - 32
+     - 575,005
+     - 75,310,656
+     - 9
+   * - large
+     - 64QAM
+     - 64
+     - 4,072
+     - 75,310,656
+     - 0
+   * - large
+     - 64QAM
+     - 96
+     - 111
+     - 75,310,656
+     - 0
+   * - small
+     - 16QAM
+     - 32
+     - 251
+     - 50,155,520
+     - 0
+   * - small
+     - 16QAM
+     - 64
+     - 0
+     - 50,155,520
+     - 0
+   * - small
+     - 16QAM
+     - 96
+     - 0
+     - 50,155,520
+     - 0
+   * - small
+     - 32QAM
+     - 32
+     - 94,359
+     - 62,694,400
+     - 10
+   * - small
+     - 32QAM
+     - 64
+     - 175
+     - 62,694,400
+     - 0
+   * - small
+     - 32QAM
+     - 96
+     - 0
+     - 62,694,400
+     - 0
+
+Between 80% (small-build 16QAM at A = 32) and 100% of the bit errors of a
+row lie in sub-blocks of the frame output whose least-squares gain is turned
+by more than 6 degrees (``turned_errors``), so the floor comes from the
+phase estimate. Sub-blocks turned past 45 degrees at the frame output
+(quadrant slips) carry under 1% of the errors. Over the four draws the BER spans 2.4e-7 to 7.7e-6 for large-build 16QAM at
+A = 32 and 1.6e-6 to 8.7e-6 in the small build, 1.4e-3 to 1.6e-3 for 32QAM
+at A = 32 and 7.5e-3 to 7.7e-3 for 64QAM at A = 32. The 65 large-build
+32QAM errors at A = 64 all fall in one draw.
+
 Acquisition
 -----------
 
@@ -4822,13 +4951,12 @@ levelled off just under 1e-2. With the refinement passes the sweep step of
 sweeps now start at 17.5 and 19.0 dB so that they cross 1e-2. The regression
 test passed on the same tree (``dv/run_tests.sh --list dv/long_tests.list
 model_rx_accuracy model_cpr_accuracy``), every format of both builds within
-0.10 dB. It stays in the known-failures list until a complete ``make
-regress`` confirms the pass.
+0.10 dB, and it is not in the known-failures list.
 
-The whole-chain step of ``make accuracy`` passes for every format that
-locks, at most 0.26 dB from the twin. Large-build 32QAM locks in neither
-chain from 21 dB with the default channel seed, and its row needs a cold
-start at 25 dB and a channel seed with which both chains lock.
+The whole-chain step of ``make accuracy`` passes for every format of both
+builds. With the three-stage coarse estimate, large-build 32QAM locks in
+both chains from the default start and is 0.13 dB better than its twin (see
+Whole-receiver accuracy).
 
 Frequency loop
 ^^^^^^^^^^^^^^
@@ -5081,7 +5209,7 @@ are named where they carry the check.
      - ``cdc_*``, ``ctrl_cd_bank``, ``top_reconfig_half_*``,
        ``top_reconfig_*``
      - passing up to half a sample, known failure beyond it (bank change of
-       one to four samples)
+       one to four samples) and at 2.5 GHz for P = 32
    * - Timing recovery: Godard detector, second-order loop, NCO, Farrow
        interpolator
      - ``timing_*``, ``cdc_ted_*``, ``top_acquire_clock_*``,
@@ -5095,12 +5223,15 @@ are named where they carry the check.
        tracking
      - ``freq_*``, ``top_acquire_plus_*``, ``top_acquire_minus_*``,
        ``top_loops_hold_qpsk_*``, ``top_acquire_burst_*``
-     - passing, with the drift transient of the small build and the loss of
-       lock after a pull-in saturation burst as known issues
+     - passing, with the drift transient of the small build as a known
+       issue and ``top_acquire_burst_p32`` and ``top_acquire_burst_small``
+       (saturation burst across two pull-in windows) as known failures
    * - Multi-format PCPE, window A of 32 to 256 from 32-symbol sub-block
        sums, unwrapping across sub-blocks
-     - ``cpr_sweep_*``, ``cpr_window_*``, ``cpr_pairs_*``, ``cpr_random_*``
-     - passing
+     - ``cpr_sweep_*``, ``cpr_window_*``, ``cpr_pairs_*``, ``cpr_random_*``,
+       ``cpr_slip_*``
+     - passing, ``cpr_slip_large`` known failure (32QAM at A = 96 next to
+       a carrier step)
    * - 32QAM inner ring by max + min/2 < L with left shift, per-format masks,
        wordlengths 5, 8, 8 and 9 (8 in the small build)
      - ``cpr_limit_*``, ``cpr_random_*``, ``msl_cpr_gated_reg_sva``
@@ -5115,13 +5246,12 @@ are named where they carry the check.
    * - Formats of each build, 64QAM refused in the small build
      - ``top_fmt_*``, ``top_acquire_qam*``, ``ctrl_regs_small``,
        ``top_regs_small``
-     - QPSK and 16QAM passing, 32QAM and 64QAM known failures (phase-estimate
-       floors, large-build 32QAM cold start)
+     - passing, large-build 32QAM known failure (``top_fmt_qam32_large``
+       lock time, ``top_acquire_qam32_large`` BER after lock)
    * - Monitor: EVM SNR, pilot bit errors, tap readback, loss-of-lock and
        slip counters
      - ``ctrl_monitor``, ``top_regs_*``, ``top_monitor_*``
-     - counters, readback and pilot-aided SNR passing at P = 32 and in the
-       small build, large build not run
+     - passing in all three builds
    * - Sequencer: cold-start order, relock on loss
      - ``ctrl_cold*``, ``ctrl_random*``, ``top_acquire_*``,
        ``top_loops_signal_*``, ``top_loops_frame_*``, ``top_loops_range_*``,
@@ -5140,17 +5270,20 @@ are named where they carry the check.
      - passing
    * - ADC-to-LLR latency fixed and at most 600 cycles
      - ``top_e2e_*`` and every top-level test
-     - passing (134, 129 and 125 cycles), ``top_e2e_offset3333_p32``
-       included
+     - passing (188, 185 and 185 cycles in the large, small and P = 32
+       builds), ``top_e2e_offset3333_p32`` included
    * - RTL bit-exact with the C model
      - every testbench
      - passing
    * - Model within 0.3 dB of its floating-point twin at BER 1e-2
      - ``make accuracy``, ``model_rx_accuracy``, ``model_cpr_accuracy``
-     - known failure (small-build 32QAM, large-build 64QAM whole chain)
+     - passing
    * - Penalty against theory on the acceptance channel
      - ``make penalty``, ``top_fmt_*``
-     - QPSK and 16QAM passing, 32QAM and 64QAM known failures
+     - every format within its budget at BER 1e-3 in ``make penalty``,
+       small-build 32QAM over it on one channel draw (1.69 dB), with the
+       large-build 64QAM floor as a known issue and ``top_fmt_qam32_large``
+       (lock time) as a known failure
    * - Reconfiguration: no LLR after the boundary from the old setting, lock
        kept, BER within 1.5 times steady state
      - ``top_reconfig_*``, ``top_switch_*``, ``msl_demap_setting_chk``
@@ -5159,7 +5292,9 @@ are named where they carry the check.
    * - Cold start and relock within 2,000,000 symbols at the full offset
        range
      - ``top_acquire_*``, ``acquire_*``, ``make acquisition``
-     - QPSK passing, large-build 32QAM known failure
+     - passing in every format, ``top_acquire_qam32_large`` (BER after
+       lock) and ``top_acquire_burst_p32`` and ``top_acquire_burst_small``
+       (saturation burst) known failures
    * - Every lane of a block uses the same committed setting
      - ``msl_demap_setting_chk``, ``msl_commit_travel_chk``,
        ``msl_commit_chain_chk`` in every test that holds them
@@ -5176,8 +5311,7 @@ are named where they carry the check.
      - passing
    * - Format switch in the same superframe as a cycle slip
      - ``frame_switch_*``, ``top_switch_slip_*``, ``top_slip_switch_*``
-     - passing at P = 32, known failure in the small and large builds
-       (format switch with slips)
+     - passing
    * - A change with the covariance sums mid-window
      - ``cpr_window_*``, ``cpr_pairs_*``, ``top_reconfig_*``
      - passing
@@ -5192,7 +5326,9 @@ are named where they carry the check.
    * - ADC saturation bursts during a bank swap
      - ``cdc_*``, ``top_reconfig_plus_*``, ``top_reconfig_minus_*``,
        ``top_reconfig_half_plus_*``, ``top_reconfig_half_minus_*``
-     - passing, with the unclipped pull-in reading as a known issue
+     - passing in the small and large builds, ``top_reconfig_half_plus_p32``
+       and ``top_reconfig_half_minus_p32`` known failures (2.5 GHz at
+       P = 32)
    * - Core reset alone in mid-traffic, access in the first cycle after it
      - ``ctrl_reset_core``, ``top_reset_core_*``, ``top_regs_*``
      - passing

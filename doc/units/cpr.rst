@@ -240,7 +240,8 @@ a quarter turn.
 Estimate accuracy
 -----------------
 
-This section describes the PCPE stage alone, before the refinement. The window sum is a fourth-power statistic of the lifted symbols. Every point
+This section describes the PCPE stage alone, before the refinement, except
+for its last paragraph and table. The window sum is a fourth-power statistic of the lifted symbols. Every point
 that does not lie on a diagonal of the grid adds a term whose angle is not four
 times the carrier phase, so the estimate carries a self-noise that does not
 fall with Es/N0. Without noise and at A = 96, its rms error on one
@@ -260,6 +261,54 @@ degrees, which takes outer points across a decision boundary. 32QAM at
 A = 96 therefore has an error floor of its own even on a clean channel, in
 bursts of up to about 20 symbols within one sub-block. The probability falls
 to about 1e-6 at A = 128 and to about 2e-8 at A = 160.
+
+Short windows leave an error floor at the receiver output too, refinement
+included. The table gives the payload BER of the chained model, which is
+bit-exact with the RTL, on AWGN at Es/N0 60 dB without phase noise, after a
+cold start at the given A. Most errors lie in a sub-block whose phase is
+more than 6 degrees off. 32QAM at A = 32 and 64QAM at A = 32 and 64 level
+off above 1e-5, so even without phase noise they do not reach the receiver
+performance figures that the interface specification gives for A = 96.
+
+.. list-table:: Payload BER on a clean channel
+   :header-rows: 1
+
+   * - Format
+     - A
+     - Large build
+     - Small build
+   * - 16QAM
+     - 32
+     - 3.6e-6
+     - 5.0e-6
+   * - 16QAM
+     - 64, 96
+     - no error in 5.0e7 bits
+     - no error in 5.0e7 bits
+   * - 32QAM
+     - 32
+     - 1.5e-3
+     - 1.5e-3
+   * - 32QAM
+     - 64
+     - 1.0e-6
+     - 2.8e-6
+   * - 32QAM
+     - 96
+     - no error in 6.3e7 bits
+     - no error in 6.3e7 bits
+   * - 64QAM
+     - 32
+     - 7.6e-3
+     - not supported
+   * - 64QAM
+     - 64
+     - 5.4e-5
+     - not supported
+   * - 64QAM
+     - 96
+     - 1.5e-6
+     - not supported
 
 Unwrapping
 ----------

@@ -72,7 +72,7 @@ sequencer is idle. It changes its phase only at a re-phase (see
      - Epoch parity. It toggles in the cycle that carries ``TAG_COMMIT``.
    * - ``TAG_ALIGNED``
      - Set from the cycle after the alignment step ends, cleared on entry
-       to any step before the tracking step
+       to idle and to any step before TRACK
    * - ``TAG_BIDX``
      - ``bidx``
 
@@ -160,8 +160,8 @@ evaluates, in this order:
 #. Timeout: if the counter is at least ``TIMEOUT``, go to the timeout
    return step and count a timeout.
 
-``STOP`` in idle changes nothing. The sequencer stays in idle and its step
-counter keeps counting.
+``STOP`` in idle leaves the sequencer in idle with its step counter
+counting, and it still cancels a pending commit.
 
 .. list-table::
    :header-rows: 1
@@ -325,8 +325,9 @@ to the taps that the equalizer holds at that moment. A frame found again after
 a loss of frame sees the rows already exchanged and reports no swap unless
 the channel has exchanged X and Y again. A relock through CMA starts again
 from the start taps. ``SEQ_STATUS.EQ_SWAP``
-shows the pulse. ``FRM_STATUS`` keeps the swap flag of the last frame found.
-``TAG_ALIGNED`` goes high in the cycle after ALIGN advances.
+shows the pulse. ``FRM_STATUS`` shows the lane offset, swap flag and block
+index that the sequencer captured when FRAME last advanced, new from cycle
+t+1. ``TAG_ALIGNED`` goes high in the cycle after ALIGN advances.
 
 In TRACK and LOCKED, ``frm_align_step`` moves the integer delay by two
 samples. ``seq_delay_adj`` is -2 when ``frm_align_dir`` is high and +2 when
@@ -375,8 +376,8 @@ load at the end of cycle c+2 when the last valid input is on the ports in
 cycle c. The next interval starts with the next valid input.
 
 Writing ``MON_INTERVAL`` or ``CMD.CNT_CLEAR`` in access cycle a restarts
-the interval. The restart reaches the monitor in a+2, like every command
-pulse, and the counters clear at the end of that cycle. It discards the
+the interval. The restart reaches the monitor in a+2, and the counters
+clear at the end of that cycle. It discards the
 partial sums and the registered input of port cycle a+1, and the new
 interval sums the valid inputs on the ports from cycle a+2 on. An interval
 whose copy would load at the end of a+2 is discarded as well. The new
@@ -451,9 +452,12 @@ An APB transfer with its first access cycle in cycle a runs as follows.
    * - a+2
      - PREADY high with PRDATA and PSLVERR.
 
-A read of ``EQ_TAP_DATA`` samples in a+5 and responds in a+6. Commands and
-writes take effect at the end of the access cycle (a+1), so a command pulse
-such as ``reg_tim_load`` or ``reg_cd_wr_en`` is high in a+2.
+A read of ``EQ_TAP_DATA`` samples in a+5 and responds in a+6. Writes take
+effect at the end of a+1. ``START``, ``STOP``, ``CANCEL``, ``APPLY_NOW`` and
+the arm of ``COMMIT_SF`` act at the end of a+1 as well, so a new sequencer
+step starts in a+2. ``TIM_LOAD``, ``EQ_SNAP``, ``CNT_CLEAR`` and bank writes
+are pulses in a+2 (``reg_tim_load``, ``reg_eq_snap``, ``reg_cnt_clear`` and
+``reg_cd_wr_en``).
 
 Signals that cross between the groups are forced to idle by the isolation
 signal of the group going into reset. The request seen by the core group is

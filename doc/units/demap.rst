@@ -165,16 +165,16 @@ frame.
      - ``[m]``, ``m`` = 0 to 2P-1
      - 1 when symbol slot ``m`` is payload
    * -
-     - ``[TUSER_FMT_LSB +: 2]``
+     - ``[2P+1:2P]`` (``TUSER_FMT_LSB`` = 2P)
      - Active format of the block
    * -
-     - ``[TUSER_BIDX_LSB +: 8]``
+     - ``[2P+9:2P+2]`` (``TUSER_BIDX_LSB`` = 2P+2)
      - Tag block index
    * -
-     - ``[TUSER_SFS]``
+     - ``[2P+10]`` (``TUSER_SFS``)
      - ``TAG_SFS`` of the block
    * -
-     - ``[TUSER_GAP]``
+     - ``[2P+11]`` (``TUSER_GAP``)
      - One or more blocks were dropped before this beat
    * - ``m_axis_tlast``
      - 1
