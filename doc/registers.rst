@@ -679,10 +679,13 @@ The estimator and loop settings reset to stable values, and every other
 field of the shadow set resets to zero. The Gram-Schmidt estimators adapt
 from the release of reset, and a loop runs with the reset value of its gain
 when ``START`` comes before an apply or when you apply without writing its
-register. A zero shift gives the largest step or gain, at which the
-Gram-Schmidt estimators and the frequency loop are unstable. The reset values
-are the settings of the testbench's cold starts, and the units' active copies
-reset to the same values.
+register. A zero shift gives the largest step or gain. The equalizer and
+the frequency loop are unstable there, and so are the Gram-Schmidt
+estimators at a high ADC loading (see the ingest specification). A zero DC
+shift subtracts the mean of a single block, which adds noise about 21 dB
+below the signal in the large build. The reset values are those of the
+testbench's cold starts, which use KP = 1 in the large build for a faster
+pull-in. The units' active copies reset to the same values.
 
 .. list-table::
    :header-rows: 1
@@ -692,8 +695,8 @@ reset to the same values.
      - Reset
      - Fields
    * - ``CFG_ING``
-     - 0x00000800
-     - ``DC_SHIFT`` 0, ``GS_SHIFT`` 8
+     - 0x00000808
+     - ``DC_SHIFT`` 8, ``GS_SHIFT`` 8
    * - ``CFG_TIM``
      - 0x00000002
      - ``KP`` 2, ``KI`` 0

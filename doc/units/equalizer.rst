@@ -134,8 +134,8 @@ Reset is asynchronous and active low. During reset and until the first block
 after reset reaches the output, ``eq_x``, ``eq_y``, ``eq_tag`` and
 ``eq_tap_rdata`` are zero. If cycle n is the first cycle with ``rst_n`` high,
 the outputs are zero up to cycle n + 7, and a snapshot read in that time
-returns zero. Reset loads the start taps, clears the snapshot,
-the active settings and every adaptation in flight. The history of samples
+returns zero. Reset loads the start taps and the reset settings, and it
+clears the snapshot and every adaptation in flight. The history of samples
 before the first block after reset is zero.
 
 Settings

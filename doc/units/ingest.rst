@@ -85,7 +85,7 @@ high, and block t uses the copy loaded by the last apply in a cycle not
 later than t. So the block on the ADC ports in the apply cycle is the first
 block that uses the new values, in every step below, including the samples of
 earlier blocks that its skew filter reaches back to. The active copy resets
-to the reset values of the register specification (skew and DC shift 0,
+to the reset values of the register specification (skew 0, DC shift 8 and
 GS shift 8).
 
 Input and saturation
@@ -190,16 +190,17 @@ truncated step would bias both loops by half an LSB per block. They would
 then settle with an I-Q correlation near 0.2 and a Q gain near 0.87, an
 image about 18 dB below the signal that the equalizer cannot remove.
 
-Both loops see their own update only nine or ten blocks later. Near the
-target the loop gain per block is about P_q / 2^(s + 16) for g and
-P_i / 2^(s + 17) for c, where P_i and P_q are the mean squares of i and qg,
-and a loop that waits nine blocks for its update is unstable above a gain of
-0.165. A full-scale square signal (P = 65,536) therefore needs s of 3 or more,
-and an ordinary 16QAM loading with its outer points at +-96 codes
-(P_q = 20,480) is unstable at s = 0 and s = 1. Keep s at 3 or more. The
-estimators adapt from the release of reset, before any apply, so s resets to
-8. At s = 8 the gain is 0.0012 at that loading, and g settles in about 800
-blocks.
+The g loop sees its own update ten blocks later and the c loop nine. Near
+the target the loop gain per block is about P_q / 2^(s + 16) for g and
+P_i / 2^(s + 17) for c, where P_i and P_q are the mean squares of i and qg
+over the estimation samples. A loop that waits ten blocks is unstable above
+a gain of 0.165, and one that waits nine above 0.185. A full-scale square
+wave (P = 65,536) therefore needs s of 3 or more, and at the loading of the
+large-build testbench (P_q about 10,600) the g loop is at that edge at s = 0
+and rings. Keep s at 3 or more. The estimators adapt from the release of
+reset, before any apply, so s resets to 8. There the g loop has a time
+constant of about 1,600 blocks at that loading, and a gain error of 20% falls
+below 2% in about 6,000 blocks.
 
 Reset and loss of signal
 ------------------------

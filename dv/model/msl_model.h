@@ -85,6 +85,7 @@ extern "C" {
 #define MSL_CFG_FRQ_KI_LSB 46
 #define MSL_CFG_ING_SKEW_LSB 55
 /* Reset values of the estimator and loop settings */
+#define MSL_CFG_ING_DC_SHIFT_RESET 8
 #define MSL_CFG_ING_GS_SHIFT_RESET 8
 #define MSL_CFG_TIM_KP_RESET 2
 #define MSL_CFG_TIM_KI_RESET 0
@@ -230,6 +231,22 @@ static inline void msl_cfg_set_field(uint32_t *cfg, int lsb, int width, uint32_t
     if ((value >> bit) & 1u) cfg[pos >> 5] |= one;
     else cfg[pos >> 5] &= ~one;
   }
+}
+
+/* Reset value of a settings set: the estimator and loop settings, every other field zero */
+static inline void msl_cfg_reset(uint32_t *cfg) {
+  int word;
+  for (word = 0; word < MSL_CFG_WORDS; word++) cfg[word] = 0;
+  msl_cfg_set_field(cfg, MSL_CFG_ING_DC_SHIFT_LSB, MSL_W_SHIFT, MSL_CFG_ING_DC_SHIFT_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_ING_GS_SHIFT_LSB, MSL_W_SHIFT, MSL_CFG_ING_GS_SHIFT_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_TIM_KP_LSB, MSL_W_GAIN, MSL_CFG_TIM_KP_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_TIM_KI_LSB, MSL_W_GAIN, MSL_CFG_TIM_KI_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_EQ_MU_CMA_LSB, 4, MSL_CFG_EQ_MU_CMA_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_EQ_MU_RDE_LSB, 4, MSL_CFG_EQ_MU_RDE_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_EQ_MU_DD_LSB, 4, MSL_CFG_EQ_MU_DD_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KC_LSB, MSL_W_GAIN, MSL_CFG_FRQ_KC_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KP_LSB, MSL_W_GAIN, MSL_CFG_FRQ_KP_RESET);
+  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KI_LSB, MSL_W_GAIN, MSL_CFG_FRQ_KI_RESET);
 }
 
 /* Direct DFT in double precision, sign -1 forward and +1 inverse, no scaling */

@@ -219,20 +219,6 @@ static void bus_reset(msl_ctrl_model_t *model) {
   model->resp_err = 0;
 }
 
-/* Reset value of a settings set */
-static void cfg_reset(uint32_t *cfg) {
-  memset(cfg, 0, MSL_CFG_WORDS * sizeof(uint32_t));
-  msl_cfg_set_field(cfg, MSL_CFG_ING_GS_SHIFT_LSB, MSL_W_SHIFT, MSL_CFG_ING_GS_SHIFT_RESET);
-  msl_cfg_set_field(cfg, MSL_CFG_TIM_KP_LSB, MSL_W_GAIN, MSL_CFG_TIM_KP_RESET);
-  msl_cfg_set_field(cfg, MSL_CFG_TIM_KI_LSB, MSL_W_GAIN, MSL_CFG_TIM_KI_RESET);
-  msl_cfg_set_field(cfg, MSL_CFG_EQ_MU_CMA_LSB, 4, MSL_CFG_EQ_MU_CMA_RESET);
-  msl_cfg_set_field(cfg, MSL_CFG_EQ_MU_RDE_LSB, 4, MSL_CFG_EQ_MU_RDE_RESET);
-  msl_cfg_set_field(cfg, MSL_CFG_EQ_MU_DD_LSB, 4, MSL_CFG_EQ_MU_DD_RESET);
-  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KC_LSB, MSL_W_GAIN, MSL_CFG_FRQ_KC_RESET);
-  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KP_LSB, MSL_W_GAIN, MSL_CFG_FRQ_KP_RESET);
-  msl_cfg_set_field(cfg, MSL_CFG_FRQ_KI_LSB, MSL_W_GAIN, MSL_CFG_FRQ_KI_RESET);
-}
-
 static void core_reset(msl_ctrl_model_t *model) {
   int k;
   model->sf = 0;
@@ -240,8 +226,8 @@ static void core_reset(msl_ctrl_model_t *model) {
   model->epoch = 0;
   model->aligned = 0;
   memset(model->valid_history, 0, sizeof(model->valid_history));
-  cfg_reset(model->shadow);
-  cfg_reset(model->staging);
+  msl_cfg_reset(model->shadow);
+  msl_cfg_reset(model->staging);
   model->pending = 0;
   model->target = 0;
   model->commit_sf = 0;
@@ -378,7 +364,7 @@ void msl_ctrl_peek(const msl_ctrl_model_t *model, int core_rst_n, int bus_rst_n,
   }
   if (!core_rst_n) {
     out->reg_frm_loss_n = CTRL_FRM_LOSS_RESET;
-    cfg_reset(out->reg_stg_cfg);
+    msl_cfg_reset(out->reg_stg_cfg);
     out->seq_tag = 1 << MSL_TAG_SFS;
     return;
   }

@@ -169,7 +169,10 @@ void msl_equalizer_float_step(msl_equalizer_float_t *m, const msl_equalizer_fin_
 
   if (!in->rst_n) {
     feq_start(m);
-    m->fmt = m->mu_cma = m->mu_rde = m->mu_dd = 0;
+    m->fmt = 0;
+    m->mu_cma = MSL_CFG_EQ_MU_CMA_RESET;
+    m->mu_rde = MSL_CFG_EQ_MU_RDE_RESET;
+    m->mu_dd = MSL_CFG_EQ_MU_DD_RESET;
     memset(m->hist, 0, sizeof(m->hist));
     memset(m->slot, 0, sizeof(m->slot));
     feq_cancel(m);

@@ -52,9 +52,10 @@ static void fingest_load(msl_ingest_float_t *m, const uint32_t *cfg) {
 }
 
 static void fingest_reset(msl_ingest_float_t *m) {
-  static const uint32_t zero[MSL_CFG_WORDS] = {0};
+  uint32_t reset_cfg[MSL_CFG_WORDS];
   int k, pol;
-  fingest_load(m, zero);
+  msl_cfg_reset(reset_cfg);
+  fingest_load(m, reset_cfg);
   memset(m->history, 0, sizeof(m->history));
   memset(m->dc, 0, sizeof(m->dc));
   memset(m->dc_after, 0, sizeof(m->dc_after));

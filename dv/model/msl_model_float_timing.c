@@ -31,8 +31,8 @@ static int ftim_ring(long long cycle) { return (int)(((cycle % FTIM_RING) + FTIM
 static void ftiming_reset(msl_timing_float_t *m) {
   m->nco = 0.0;
   m->freq = 0.0;
-  m->kp = 0;
-  m->ki = 0;
+  m->kp = MSL_CFG_TIM_KP_RESET;
+  m->ki = MSL_CFG_TIM_KI_RESET;
   memset(m->nco_after, 0, sizeof(m->nco_after));
   memset(m->freq_after, 0, sizeof(m->freq_after));
   memset(m->clamped, 0, sizeof(m->clamped));

@@ -56,10 +56,10 @@ static void ingest_load(msl_ingest_model_t *m, const uint32_t *cfg) {
 }
 
 static void ingest_reset(msl_ingest_model_t *m) {
-  static const uint32_t zero[MSL_CFG_WORDS] = {0};
+  uint32_t reset_cfg[MSL_CFG_WORDS];
   int k, lane, pol;
-  ingest_load(m, zero);
-  m->gs_shift = MSL_CFG_ING_GS_SHIFT_RESET;
+  msl_cfg_reset(reset_cfg);
+  ingest_load(m, reset_cfg);
   memset(m->history, 0, sizeof(m->history));
   for (lane = 0; lane < 4; lane++) m->acc[lane] = 0;
   for (pol = 0; pol < 2; pol++) {

@@ -129,7 +129,8 @@ module msl_regs (
   localparam [31:0] STEP_RESET = 32'hFFFF0100;
   localparam [3:0] FRM_LOSS_RESET = 4'd4;
   localparam [W_CFG-1:0] CFG_RESET =
-      ({{(W_CFG - W_SHIFT) {1'b0}}, CFG_ING_GS_SHIFT_RESET} << CFG_ING_GS_SHIFT_LSB)
+      ({{(W_CFG - W_SHIFT) {1'b0}}, CFG_ING_DC_SHIFT_RESET} << CFG_ING_DC_SHIFT_LSB)
+      | ({{(W_CFG - W_SHIFT) {1'b0}}, CFG_ING_GS_SHIFT_RESET} << CFG_ING_GS_SHIFT_LSB)
       | ({{(W_CFG - W_GAIN) {1'b0}}, CFG_TIM_KP_RESET} << CFG_TIM_KP_LSB)
       | ({{(W_CFG - W_GAIN) {1'b0}}, CFG_TIM_KI_RESET} << CFG_TIM_KI_LSB)
       | ({{(W_CFG - 4) {1'b0}}, CFG_EQ_MU_CMA_RESET} << CFG_EQ_MU_CMA_LSB)

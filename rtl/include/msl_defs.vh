@@ -118,6 +118,7 @@ localparam integer W_CFG = CFG_DMP_LABEL_LSB + W_DMP_LABEL;
 // Reset values of the estimator and loop settings
 // Each is a stable setting, because the Gram-Schmidt estimators adapt from reset release and the
 // loops may start before software applies its own settings.
+localparam [W_SHIFT-1:0] CFG_ING_DC_SHIFT_RESET = 4'd8;
 localparam [W_SHIFT-1:0] CFG_ING_GS_SHIFT_RESET = 4'd8;
 localparam [W_GAIN-1:0] CFG_TIM_KP_RESET = 5'd2;
 localparam [W_GAIN-1:0] CFG_TIM_KI_RESET = 5'd0;

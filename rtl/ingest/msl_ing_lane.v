@@ -171,7 +171,7 @@ module msl_ing_lane (
     if (!rst_n) begin
       update_pipe <= {(SUM_STAGES + 1) {1'b0}};
       for (stage = 1; stage <= SUM_STAGES + 1; stage = stage + 1)
-      shift_pipe[stage] <= {W_SHIFT{1'b0}};
+      shift_pipe[stage] <= CFG_ING_DC_SHIFT_RESET;
     end else begin
       update_pipe   <= {update_pipe[SUM_STAGES-1:0], valid_s1 & ~sat_any};
       shift_pipe[1] <= dc_shift;

@@ -52,7 +52,7 @@ module msl_ingest (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_skew     <= {LANES * W_SKEW{1'b0}};
-      ing_dc_shift <= {W_SHIFT{1'b0}};
+      ing_dc_shift <= CFG_ING_DC_SHIFT_RESET;
       ing_gs_shift <= CFG_ING_GS_SHIFT_RESET;
     end else if (seq_ing_apply) begin
       ing_skew     <= reg_stg_cfg[CFG_ING_SKEW_LSB+:LANES*W_SKEW];

@@ -84,7 +84,7 @@
 #define MSL_CFG_EQ                0x11Cu
 #define MSL_CFG_FRQ               0x120u
 #define MSL_CFG_FRQ_RESET         0x00030106u
-#define MSL_CFG_ING_RESET         0x00000800u
+#define MSL_CFG_ING_RESET         0x00000808u
 #define MSL_CFG_TIM_RESET         0x00000002u
 #define MSL_CFG_EQ_RESET          0x00080907u
 #define MSL_CFG_DMP_SCALE         0x124u
