@@ -2050,8 +2050,9 @@ Invariants
        ``msl_chain``, ``msl_progress`` and ``msl_demap``, see Formal proofs)
        and the same properties as concurrent SVA in ``ctrl_*``, ``demap_*``
        and every top-level test, with ``msl_commit_chain_chk`` (every unit's
-       setting registers against the staged set of the epoch of its block,
-       and the tag latencies) bound to ``msl_top``
+       setting registers against the staged set of the epoch of its block
+       from the first cycle after reset, and the tag latencies) bound to
+       ``msl_top``
 
 Coverage
 --------
@@ -2338,14 +2339,15 @@ sequencer run, and each of those invariants is itself asserted.
      - ``msl_seq_commit_sva``
    * - ``msl_chain``
      - On ``msl_top``, every unit takes the staged set of one commit with the
-       block that carries its tag. The ingest skew and shifts and the
-       interpolator gains change with their apply pulses and hold the new set
-       up to the commit block. The bank select of the dispersion unit and its
-       delay line to the multipliers, the equalizer format and steps, the
-       frequency gains and format, the PCPE format and window at every
-       pipeline stage, and the demapper format hold the set of the epoch of
-       the block they work on. Tags reach every unit at the latency of its
-       unit document.
+       block that carries its tag. From a core reset up to its first apply or
+       commit, every unit holds the reset set of the staging registers. The
+       ingest skew and shifts and the interpolator gains change with their
+       apply pulses and hold the new set up to the commit block. The bank
+       select of the dispersion unit and its delay line to the multipliers,
+       the equalizer format and steps, the frequency gains and format, the
+       PCPE format and window at every pipeline stage, and the demapper
+       format hold the set of the epoch of the block they work on. Tags
+       reach every unit at the latency of its unit document.
      - P = 32
      - 2
      - 12
@@ -2430,9 +2432,11 @@ and any acquisition history. The APB port and ``apb_rst_n`` are free, and
 mid-commit is covered. Every tag register, the commit counters of
 ``msl_seq`` and every setting register are tied to a record of the last
 L_PIPE timer tags and of the two epochs in flight, so the induction closes
-at depth 2. With ``msl_commit``, a commit armed for superframe n reaches
-every unit with the first block of n, or it is refused or cancelled before
-its decision point and no unit changes.
+at depth 2. The record takes epoch 0 from the staging registers while the
+core is in reset, so a unit whose active settings reset to any other value
+fails in the first cycle after reset. With ``msl_commit``, a commit armed
+for superframe n reaches every unit with the first block of n, or it is
+refused or cancelled before its decision point and no unit changes.
 
 The progress proof leaves every ``SEQ_STEPn`` free in every cycle, so
 software may write any step setting at any time. The harness keeps the
@@ -2468,8 +2472,9 @@ compared with ``>``, a re-phase that does not cancel, a step that overruns
 its timeout, a pending commit set by a refused arm, a held beat
 overwritten, a drop without its gap flag, the format chain one stage late,
 the beat index taken from the wrong stage, the equalizer taking its
-settings with ``TAG_PRE``, the frequency tag one stage early, and the
-staging set loaded during travel. The progress properties and their
+settings with ``TAG_PRE``, the frequency tag one stage early, the staging
+set loaded during travel, and a frequency gain or ingest shift whose active
+copy resets to 0. The progress properties and their
 assertions in ``msl_seq_commit_sva`` were shown to fail on the bugs of the
 next table, each in ``msl_seq``. A failure of the proof is given with the
 cycle of the counterexample that a bounded run of the same harness found.
@@ -5069,7 +5074,13 @@ Checkers, proofs and test limits
   simulation checks. Its checker ``msl_commit_chain_chk`` fired on a
   deliberate bug in a copy of the tree, a frequency unit that loads its
   staged settings one block late (``top_e2e_p32``, assertion
-  ``a_freq_epoch`` at cycle 1849).
+  ``a_freq_epoch`` at cycle 1849). Each of two old reset values, put back
+  in its own copy of the tree (``frq_kc`` and ``ing_gs_shift`` reset to 0),
+  stopped ``top_e2e_p32`` on ``a_freq_epoch`` and ``a_ingest_epoch`` at
+  time 29, the first clock edge after the core reset ends, and failed the
+  induction step of the proof. A bounded run of the same harness to depth
+  12 found each at step 2, the first cycle after a core reset. The harness
+  that left epoch 0 unknown until its first commit proved both copies.
 - The output-phase checker ``msl_phase_slip_chk`` reads the quadrant turn of
   each sub-block of the frame unit back from its symbols. It skips the slip
   count of a block that is invalid or has a sub-block whose turn cannot be

@@ -79,12 +79,15 @@ module msl_commit_chain_chk (
   end
 
   // Record the staged fields of each epoch as its commit block leaves the timer
+  // Epoch 0 is the reset set of the staging registers, which every unit holds until its first
+  // apply or commit. It is sampled on every clock in reset, not only at the reset edge, because
+  // the register file takes its reset value on that same edge.
   logic [W_FIELDS-1:0] epoch_cfg[2];
   logic [1:0] known;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      known <= 2'b00;
-      epoch_cfg[0] <= '0;
+      known <= 2'b01;
+      epoch_cfg[0] <= reg_stg_cfg[W_FIELDS-1:0];
       epoch_cfg[1] <= '0;
     end else if (seq_tag[TAG_COMMIT]) begin
       known[seq_tag[TAG_EPOCH]] <= 1'b1;

@@ -103,12 +103,14 @@ module msl_chain_formal (
   end
 
   // Record the staged fields of each epoch as its commit block leaves the timer
+  // Epoch 0 is the reset set of the staging registers, which every unit holds until its first
+  // apply or commit.
   logic [W_FIELDS-1:0] epoch_cfg[0:1];
   logic [1:0] known;
   always @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      known <= 2'b00;
-      epoch_cfg[0] <= '0;
+      known <= 2'b01;
+      epoch_cfg[0] <= staging;
       epoch_cfg[1] <= '0;
     end else if (seq_tag[TAG_COMMIT]) begin
       known[seq_tag[TAG_EPOCH]] <= 1'b1;
