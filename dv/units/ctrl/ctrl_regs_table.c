@@ -136,6 +136,7 @@ static const struct named_value constants[] = {
     { "CFG_MODE_BANK_SHIFT", MSL_CFG_MODE_CD_BANK_SHIFT },
     { "CFG_MODE_A_SHIFT", MSL_CFG_MODE_CPR_A_SHIFT },
     { "STEP_LOCKED", MSL_STEP_LOCKED },
+    { "CFG_TIM_RESET", MSL_CFG_TIM_RESET },
 };
 
 #define CONSTANTS ((int)(sizeof(constants) / sizeof(constants[0])))

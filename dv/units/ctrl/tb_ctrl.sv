@@ -963,7 +963,7 @@ module tb_ctrl;
     $display("[%0d] apply-now timing", cyc);
     reg_write(addr_of("CFG_TIM"), 32'h0000_1A05);
     reg_write(addr_of("CFG_MODE"), 32'h0000_0122);
-    reg_check(addr_of("STG_TIM"), 32'd0);
+    reg_check(addr_of("STG_TIM"), const_of("CFG_TIM_RESET"));
     reg_write(addr_of("CMD"), const_of("CMD_APPLY_NOW"));
     core_cycle = last_core_cycle;
     if (m_stage_cycle != core_cycle) fail("apply-now did not stage in its core cycle");
@@ -1681,7 +1681,7 @@ module tb_ctrl;
       end
     join
     if (errors_seen == 0) fail("no transfer ended with PSLVERR during the core reset");
-    reg_check(addr_of("CFG_TIM"), 32'd0);
+    reg_check(addr_of("CFG_TIM"), const_of("CFG_TIM_RESET"));
     reg_check(addr_of("IRQ_ENABLE"), 32'd0);
     reg_check(addr_of("TIM_PHASE"), 29);
 
