@@ -769,7 +769,7 @@ results, the pending rescale of D, the registered mode (HOLD), the format and
 its pipeline, the level Lv with its accumulator, count and window
 edges, the taint of the window and its pipeline, and every tag flop in the
 pipeline. It sets the gains to KC = 6, KP = 1 and KI = 3, the reset values of
-``CFG_FRQ``, because the loop is unstable at KC = 0 and KI = 0 and may run
+``CFG_FRQ``, with the drift gain 2^-8 that KI = 3 gives, because the loop is unstable at KC = 0 and KI = 0 and may run
 before the first commit. Data flops are not reset. An output block
 before the pipeline has filled carries the reset tag, which has TAG_VALID
 clear.

@@ -15,7 +15,9 @@ module msl_freq_track_sva (
     input logic frq_result_taken,
     input logic frq_result_tainted,
     input logic [4:0] frq_shift,
-    input logic [4:0] frq_kc_change
+    input logic [4:0] frq_kc_change,
+    input logic [4:0] frq_ki,
+    input logic [4:0] frq_drift_shift
 );
 
   // Hold every check until a reset has been seen, because flops start random
@@ -47,6 +49,12 @@ module msl_freq_track_sva (
       frq_mode == FRQ_MODE_TRACK |=> frq_word == $past(
       frq_integral
   ));
+
+  // The drift gain is that of the active KI, from reset on
+  wire [4:0] drift_shift_expected = frq_ki >= 5'd15 ? 5'd31 : {frq_ki[3:0], 1'b0} + 5'd2;
+
+  a_drift_gain :
+  assert property (@(posedge clk) disable iff (!rst_n) frq_drift_shift == drift_shift_expected);
 
   // The pull-in count stops at 8 and restarts outside TRACK
   a_pull_bound :
@@ -151,5 +159,7 @@ bind msl_freq_track msl_freq_track_sva u_msl_freq_track_sva (
     .frq_result_taken  (result_taken),
     .frq_result_tainted(result_tainted),
     .frq_shift         (shift),
-    .frq_kc_change     (kc_change)
+    .frq_kc_change     (kc_change),
+    .frq_ki            (ki),
+    .frq_drift_shift   (drift_shift)
 );

@@ -161,7 +161,7 @@ module msl_freq_track (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kc_change   <= {W_KC_CHANGE{1'b0}};
-      drift_shift <= 5'd2;
+      drift_shift <= drift_shift_for(CFG_FRQ_KI_RESET);
     end else if (commit) begin
       kc_change   <= kc_loaded[W_KC_CHANGE-1:0] - kc_active[W_KC_CHANGE-1:0];
       drift_shift <= drift_shift_for(ki_loaded);
