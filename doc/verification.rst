@@ -4701,6 +4701,77 @@ passed at 1.46 dB, ``top_fmt_qam64_p32`` at 1.38 dB and
 plus three standard deviations of the count, so it left the list of known
 failures with that small margin (``make sim TEST=...``).
 
+Small-build 32QAM at the formats operating point
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``top_fmt_qam32_small`` scores 8 superframes at 19 dB, and its bound of the
+budget plus three standard deviations is reached at a loss of 1.60 dB. With
+the reset values of the estimator and loop settings it fails at 1.68 dB
+(1.385e-2 against 1.306e-2), where the tree before them passed at 1.60 dB.
+The entry was also run with ``+seed=`` 4214 to 4222 on both trees (``make
+sim``, seed given on the simulator command line). Every run locked after
+849,280 symbols, so both trees score the same channel symbols, and the RTL
+and the model agreed exactly in all 20 runs.
+
+.. list-table:: Loss from theory of ``top_fmt_qam32_small`` by channel seed (dB)
+   :header-rows: 1
+
+   * - Seed
+     - Before the reset values
+     - Present tree
+   * - 4213 (listed)
+     - 1.60 PASS
+     - 1.68 FAIL
+   * - 4214
+     - 1.45 PASS
+     - 1.65 FAIL
+   * - 4215
+     - 1.73 FAIL
+     - 1.69 FAIL
+   * - 4216
+     - 1.73 FAIL
+     - 1.82 FAIL
+   * - 4217
+     - 1.77 FAIL
+     - 1.82 FAIL
+   * - 4218
+     - 1.62 FAIL
+     - 1.84 FAIL
+   * - 4219
+     - 1.71 FAIL
+     - 1.83 FAIL
+   * - 4220
+     - 1.61 FAIL
+     - 1.60 PASS
+   * - 4221
+     - 1.65 FAIL
+     - 1.77 FAIL
+   * - 4222
+     - 1.65 FAIL
+     - 1.63 FAIL
+
+The mean loss is 1.65 dB before the reset values and 1.73 dB now, so the test
+fails on most channel draws on either tree. Its three standard deviations
+assume independent symbols and add 586 errors to the count at the budget (one
+deviation is 195), while the error count of one run has a standard deviation
+of 550 errors from seed to seed, because the errors come in bursts. On the
+same channel symbols the present tree has 5.9% more errors in the scored
+superframes (7 of 10 seeds) and 1.9% more from 1,024 blocks after lock to the
+end of scoring (8 of 10), about 0.08 and 0.025 dB, and 0.2% more in the first
+1,024 blocks after lock.
+
+No unit state explains the difference. At the apply command the Gram-Schmidt
+estimators of the earlier tree, which adapted at GS shift 0 through reset
+and programming, were 500 to 1,600 units from their ideal values, against
+30 units now. After lock the correlation stays within 41 units rms now and 92
+before, far too little to matter. The equalizer taps at the start of scoring
+are the same solution on both trees (centre of energy at tap 5.00 to 5.01,
+main energy within 1%, cross taps 35 dB down). The frequency word at lock
+differs by up to 500 units, and after lock it moves 4% more on average
+(8 of 10 seeds) around the same values. The difference is therefore taken
+to be the spread of the adaptive path from a different start, and it was not
+traced further.
+
 Monitor pilot-aided SNR
 ^^^^^^^^^^^^^^^^^^^^^^^
 

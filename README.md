@@ -171,6 +171,7 @@ or `make regress` and fail neither. Each is measured in
 - Large-build 64QAM levels off between 6e-6 and 9e-6 from 28 dB and fails the floor check of BER below 1e-5, because the refined phase still follows the Wiener phase noise over A = 96 (`make penalty`).
 - In 32QAM at A = 96, `cpr_slip_large` finds 157 decision errors after the refinement against 143 from the PCPE stage, because a neighbour between the two sides of a carrier step still pulls the sub-block next to it.
 - `top_acquire_qam32_large` reaches its first valid LLR after 1,841,792 symbols but runs at a BER of 1.65e-1 over the two superframes after lock, because large-build 32QAM has not settled by then (the harness shows 1.2e-2 to 3.7e-1 there, before and after the coarse change), not traced further.
+- `top_fmt_qam32_small` fails at 1.68 dB from theory against its bound of 1.60 dB, because at 19 dB small-build 32QAM averages 1.65 to 1.73 dB over ten channel seeds and its error bursts spread the count about three times wider than the test's three-sigma allowance assumes (`make sim`, seeds 4213 to 4222).
 - `top_fmt_qam32_large` locks after 2,227,968 symbols from reset release (with its lock limit raised in a copy), then keeps its frame at 1.32 dB, because its test writes the dispersion bank for 2,565 cycles and runs the timing step 6,000 cycles at kp = 2 before the 3,272-cycle frequency step.
 - In the large-build loops scenario of `make acquisition` a one-symbol slip at cycle 19,966 loses the frame instead of taking one alignment step, which the earlier coarse estimate shows alike when it locks at the same time.
 - The frequency unit's new RTL (`msl_freq_level`, `msl_freq_sat` and the coarse stages) has no mutant rows, because the rows drawn over the frequency tracker came before it.
