@@ -402,8 +402,8 @@ The ADC input may carry a signal, with ``adc_valid`` high, from the cycle
 after ``rst_n`` is released, while you program the settings. The
 Gram-Schmidt estimators of the ingest unit adapt on it from that cycle, and
 every estimator and loop setting resets to a stable value (section "Shadow
-settings" of the register map), so the receiver locks and decodes without
-error whether the signal arrives before or after your first apply.
+settings" of the register map), so nothing that adapts before your first
+apply runs away.
 
 The register map follows.
 

@@ -684,8 +684,9 @@ the frequency loop are unstable there, and so are the Gram-Schmidt
 estimators at a high ADC loading (see the ingest specification). A zero DC
 shift subtracts the mean of a single block, which adds noise about 21 dB
 below the signal in the large build. The reset values are those of the
-testbench's cold starts, which use KP = 1 in the large build for a faster
-pull-in. The units' active copies reset to the same values.
+testbench's cold starts, except the timing KP, which the large-build cold
+starts set to 1 for a faster pull-in. The units' active copies reset to the
+same values.
 
 .. list-table::
    :header-rows: 1
