@@ -54,7 +54,7 @@ module msl_freq_track_sva (
   wire [4:0] drift_shift_expected = frq_ki >= 5'd15 ? 5'd31 : {frq_ki[3:0], 1'b0} + 5'd2;
 
   a_drift_gain :
-  assert property (@(posedge clk) disable iff (!rst_n) frq_drift_shift == drift_shift_expected);
+  assert property (@(posedge clk) disable iff (checks_off) frq_drift_shift == drift_shift_expected);
 
   // The pull-in count stops at 8 and restarts outside TRACK
   a_pull_bound :
