@@ -414,3 +414,69 @@ requirements and the changed design worked cases through it.
      - A COARSE sum carries its stage, and its result is used only if S is
        still that stage.
      - ``freq_short_exit_p32``, ``freq_short_exit_small``
+
+Reset settings
+--------------
+
+Every estimator and loop setting resets to a stable value, in the
+shadow and staging registers and in the active copy of each unit. A reviewer
+who had only the requirements and the changed specification worked the
+reset values through every estimator and loop, and measured them in the C
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 35 27
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Clean 16QAM on the ADC ports from the reset release while software
+       programs the registers for about 90 cycles. The Gram-Schmidt
+       estimators adapt from reset at the reset shift s = 0, where the g loop
+       is unstable at that loading, so g swings between 7,540 and 21,638.
+       At the applied s = 8 it needs thousands of blocks to return, the
+       equalizer converges on the distorted signal, and the receiver locks
+       with a payload BER of 6.6% to 28% in both builds. A core reset in
+       mid-traffic with the signal kept on relocks with errors or not at
+       all.
+     - high
+     - ``GS_SHIFT`` resets to 8. The frequency unit's active gains, which
+       reset to KC = KI = 0 where the loop is unstable, and the timing gains
+       and equalizer step size codes, which reset to the largest steps,
+       reset to the register reset values, which a ``START`` before an apply
+       uses.
+     - ``msl_commit_chain_chk`` and the ``msl_chain`` proof, which check
+       every unit's active settings against the staging reset set from the
+       first cycle after reset. ``top_live_start_*`` and
+       ``top_live_reset_core_*`` replay the failing case but fail on the
+       trees before and after the fix alike (a known issue).
+   * - Software applies without writing ``CFG_ING``, so ``DC_SHIFT`` stays
+       at its reset value of 0. Each block then has the mean of a single
+       earlier block subtracted, which adds noise 21 dB below the signal in
+       the large build, and the BER of large-build 64QAM at 22.5 dB rises
+       from 2.3e-3 to 2.2e-2.
+     - medium
+     - ``DC_SHIFT`` resets to 8, the value of the testbench's cold starts.
+     - ``ctrl_regs`` and ``top_regs_p32`` (reset value of every register).
+       The BER figures come from the chained model in a copy of the penalty
+       harness that skips the ``CFG_ING`` write, which is not kept.
+   * - A chain of floating-point twins started before an apply ran the
+       ingest, timing and equalizer twins at zero settings, so the twin's g
+       swung between 7,877 and 22,368 where the fixed model stayed within
+       1% of unity, and the equalizer twin gave no valid LLR in 3 million
+       symbols.
+     - low
+     - The twins take the reset set from the same definition as the fixed
+       model.
+     - ``make accuracy`` applies before it starts, so no run covers it
+   * - A ``START`` before any apply runs the frequency hold loop at the
+       reset KI = 3 with the drift gain of KI = 0 (shift 2), where the
+       closed-loop poles lie at abs(z) = 1.11, and the RTL leaves the C model,
+       which derives the drift gain from KI.
+     - medium
+     - The drift shift resets to the value that the reset KI gives (8).
+     - ``a_drift_gain`` in the frequency loop checker, bound in every
+       frequency unit and top-level test. The old reset line in a copy of
+       the tree stops ``freq_random_p32`` in cycle 45.

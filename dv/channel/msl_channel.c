@@ -414,6 +414,7 @@ int msl_channel_set(msl_channel_t *ch, const char *name, double value) {
   else if (!strcmp(name, "pilot_error_pols")) c->pilot_error_pols = (int)value;
   else if (!strcmp(name, "slip_at")) c->slip_at = (long long)value;
   else if (!strcmp(name, "slip_pols")) c->slip_pols = (int)value;
+  else if (!strcmp(name, "x_carrier_phase")) c->x_carrier_phase = value;
   else if (!strcmp(name, "y_carrier_phase")) c->y_carrier_phase = value;
   else if (!strcmp(name, "y_carrier_hz")) c->y_carrier_hz = value;
   else if (!strcmp(name, "slip_turn")) {
@@ -551,6 +552,7 @@ static void produce_chunk(msl_channel_t *ch) {
       double phase = ch->slip_phase[pol];
       double re = out_re[pol][n], im = out_im[pol][n];
       double sc, sn;
+      if (pol == 0) phase += ch->cfg.x_carrier_phase;
       if (pol == 1) phase += ch->cfg.y_carrier_phase + ch->y_drift;
       sc = cos(phase);
       sn = sin(phase);

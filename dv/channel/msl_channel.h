@@ -60,6 +60,7 @@ typedef struct {
   int pilot_error_pols;
   long long slip_at;
   int slip_pols;
+  double x_carrier_phase;
   double y_carrier_phase;
   double y_carrier_hz;
   int label[4][64];
@@ -92,7 +93,8 @@ void msl_channel_destroy(msl_channel_t *channel);
 
 /* Change a setting by name, returns 0 or -1 for an unknown name or a full slip list.
    Setting slip_turn to q (1 to 3) schedules a phase step of q quadrants at symbol slip_at of
-   the polarizations in slip_pols (bit 0 X, bit 1 Y). y_carrier_phase (rad) and y_carrier_hz
+   the polarizations in slip_pols (bit 0 X, bit 1 Y). x_carrier_phase (rad) turns the
+   transmitted X polarization by a static phase. y_carrier_phase (rad) and y_carrier_hz
    turn the transmitted Y polarization against X by a static phase and a phase ramp. */
 int msl_channel_set(msl_channel_t *channel, const char *name, double value);
 

@@ -507,6 +507,7 @@ module tb_top;
   `include "tb_top_loops.svh"
   `include "tb_top_taps.svh"
   `include "tb_top_reset_commit.svh"
+  `include "tb_top_live.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e";
@@ -541,6 +542,8 @@ module tb_top;
       "loops": run_loops();
       "taps": run_taps();
       "reset_commit": run_reset_commit();
+      "live_start": run_live_start();
+      "live_reset_core": run_live_reset_core();
       // A comma-separated list of reset and backpressure phases shares one lock
       default:
         if (is_phase_list(test_name)) run_phases(test_name);
