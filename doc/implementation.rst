@@ -999,8 +999,8 @@ Modules with a path from an input straight to an output:
 Wall time of the run: 3477 s with 2 jobs, 5522 processor seconds in 306 tool runs, largest tool run 3.06 GB.
 
 The tables come from one run of ``make synth`` with the earlier flow, of both
-builds, on the tree whose RTL is that of the last complete ``make regress``, with the tap-bank
-change and the ring windows of the coarse frequency estimate.
+builds, on a tree whose RTL is that of the commit "Record the cordic_freq layout", with
+the tap-bank change and the ring windows of the coarse frequency estimate.
 
 Failing paths
 ~~~~~~~~~~~~~
@@ -1207,17 +1207,32 @@ DFFASRHQNx1 and DFFHQx4. Each lane netlist is compiled once, as a
 hierarchical block. Checkers bound inside a replaced unit are left out,
 except ``msl_commit_travel_chk``, which sees only the ports of ``msl_ctrl``.
 A checker that reads a signal inside a replaced unit instance is left out as
-well (``msl_commit_chain_chk`` reads ``u_freq`` and ``u_demap``).
+well (``msl_commit_chain_chk`` reads the settings inside every datapath
+unit).
 
 Gate-level results
 ^^^^^^^^^^^^^^^^^^
 
 Every unit was synthesized lane by lane at P = 32 and taken through reset
 from X with ``--lanes``, and every run left reset with every control output
-known. Synthesis times are wall time of ``syn/synth.py``, which also times
-every module, on an 8-core machine shared with other jobs. The demapper,
-timing, carrier recovery and ingest units ran at two jobs and the others at
-one. The memory is that of the largest Yosys or OpenSTA run.
+known. The six units whose RTL has changed since the first of these runs
+(control, ingest, timing, equalizer, frequency and frame) were run again on
+commit 8cb052b, at one job, with:
+
+```
+make gate GATE_UNITS="ctrl ingest timing equalizer freq frame" GATE_TOP="ctrl frame freq ingest" GATE_JOBS=1 GATE_FLAGS="--lanes --gigabytes 8"
+```
+
+Their rows are of that run, except the ``top_e2e_p32`` column, which is of
+a second run of the control, frame, frequency and ingest units on the same
+commit with ``GATE_FLAGS="--lanes --gigabytes 12 --reuse"``. The demapper,
+carrier recovery and dispersion rows are of the RTL of commit 3ef6029, the
+demapper and carrier recovery at two jobs and the dispersion unit at one.
+The RTL of these three units is the same at 8cb052b, apart from include-file
+constants that they do not read.
+Synthesis times are wall time of ``syn/synth.py``, which also times every
+module, on an 8-core machine shared with other jobs. The memory is that of
+the largest Yosys or OpenSTA run.
 
 .. list-table::
    :header-rows: 1
@@ -1228,18 +1243,18 @@ one. The memory is that of the largest Yosys or OpenSTA run.
      - Reset from X in Icarus
      - ``top_e2e_p32``, Verilator
    * - ``msl_ctrl``
-     - 17,219
-     - 5 modules, 180 s, 0.3 GB
-     - whole, pass, 27 control outputs, compile 3 s and 0.3 GB
-     - pass, with the frame, frequency and ingest netlists
+     - 20,049
+     - 5 modules, 76 s, 0.3 GB
+     - whole, pass, 27 control outputs, compile 2 s and 0.3 GB
+     - pass, with the frame, frequency and ingest netlists (``--gigabytes 12``)
    * - ``msl_frame``
-     - 197,826
-     - 3 modules, 21 s, 0.3 GB
-     - whole, pass, 12 control outputs, compile 23 s and 2.1 GB
+     - 199,774
+     - 3 modules, 23 s, 0.3 GB
+     - whole, pass, 13 control outputs, compile 16 s and 2.1 GB
      - pass, as above
    * - ``msl_freq``
-     - 606,820
-     - 7 modules, 93 s, 0.3 GB
+     - 946,077
+     - 7 modules, 342 s, 0.5 GB
      - in parts, pass, 2 control outputs
      - pass, as above
    * - ``msl_demap``
@@ -1249,9 +1264,9 @@ one. The memory is that of the largest Yosys or OpenSTA run.
      - not run, Verilator memory
    * - ``msl_timing``
      - 742,457
-     - 4 modules, 29 s, 0.3 GB
+     - 4 modules, 36 s, 0.3 GB
      - in parts, pass, 4 control outputs
-     - not run, Verilator token limit
+     - not run, Verilator token limit at 3ef6029
    * - ``msl_cpr``
      - 1,579,122
      - 12 modules, 407 s, 2.9 GB
@@ -1259,12 +1274,12 @@ one. The memory is that of the largest Yosys or OpenSTA run.
      - not run
    * - ``msl_ingest``
      - 946,260
-     - 5 modules, 96 s, 0.4 GB
+     - 5 modules, 68 s, 0.4 GB
      - in parts, pass, 2 control outputs
      - pass, as above
    * - ``msl_equalizer``
      - 8,902,843
-     - 5 modules, 783 s, 1.1 GB
+     - 5 modules, 1,007 s, 1.1 GB
      - in parts, pass, 2 control outputs
      - not run
    * - ``msl_cdc``
@@ -1288,33 +1303,33 @@ from 32 cycles after release.
      - Result
    * - ``msl_freq_p32`` (``msl_freq``)
      - 1
-     - 18,149 own, lanes in RTL
-     - 4 s, 0.3 GB
+     - 52,348 own, lanes in RTL
+     - 6 s, 0.7 GB
      - pass, 2 control outputs
    * - ``msl_cordic_cdd3e74a`` (``msl_cordic``)
      - 1
      - 4,747
-     - 1 s, 0.1 GB
+     - 0 s, 0.1 GB
      - pass, every output known after the flush
-   * - ``msl_freq_lane_010d434b`` (``msl_freq_lane``)
+   * - ``msl_freq_lane_f8e6c8ee`` (``msl_freq_lane``)
      - 32
      - 8,163
      - 1 s, 0.1 GB
      - pass, every output known after the flush
    * - ``msl_freq_pair_cd4bedf0`` (``msl_freq_pair``)
-     - 32
+     - 62
      - 4,335
-     - 1 s, 0.1 GB
+     - 0 s, 0.1 GB
      - pass, every output known after the flush
-   * - ``msl_freq_quartic_1738681f`` (``msl_freq_quartic``)
+   * - ``msl_freq_quartic_504f6309`` (``msl_freq_quartic``)
      - 2
      - 4,490
-     - 1 s, 0.1 GB
+     - 0 s, 0.1 GB
      - pass, every output known after the flush
-   * - ``msl_freq_quartic_478b02c3`` (``msl_freq_quartic``)
-     - 32
+   * - ``msl_freq_quartic_00fc09d5`` (``msl_freq_quartic``)
+     - 64
      - 5,469
-     - 1 s, 0.1 GB
+     - 0 s, 0.1 GB
      - pass, every output known after the flush
    * - ``msl_demap_p32`` (``msl_demap``)
      - 1
@@ -1329,14 +1344,14 @@ from 32 cycles after release.
    * - ``msl_timing_p32`` (``msl_timing``)
      - 1
      - 739 own, lanes in RTL
-     - 1 s, 0.0 GB
+     - 0 s, 0.0 GB
      - pass, 4 control outputs
-   * - ``msl_tim_lane_5724d582`` (``msl_tim_lane``)
+   * - ``msl_tim_lane_5be5d5bb`` (``msl_tim_lane``)
      - 4
      - 185,006
      - 14 s, 1.8 GB
      - pass, every output known after the flush
-   * - ``msl_tim_nco_d2a2341c`` (``msl_tim_nco``)
+   * - ``msl_tim_nco_cc3d068c`` (``msl_tim_nco``)
      - 1
      - 1,694
      - 0 s, 0.0 GB
@@ -1381,40 +1396,40 @@ from 32 cycles after release.
      - 348 own, lanes in RTL
      - 1 s, 0.1 GB
      - pass, 2 control outputs
-   * - ``msl_ing_gs_81ff8d7c`` (``msl_ing_gs``)
+   * - ``msl_ing_gs_85a9ef0a`` (``msl_ing_gs``)
      - 2
      - 153,488
-     - 12 s, 1.5 GB
+     - 11 s, 1.5 GB
      - pass, every output known after the flush
-   * - ``msl_ing_lane_18438c9b`` (``msl_ing_lane``)
+   * - ``msl_ing_lane_de191a91`` (``msl_ing_lane``)
      - 4
      - 159,734
-     - 13 s, 1.5 GB
+     - 10 s, 1.5 GB
      - pass, every output known after the flush
    * - ``msl_equalizer_p32`` (``msl_equalizer``)
      - 1
      - 16,745 own, lanes in RTL
-     - 34 s, 0.5 GB
+     - 24 s, 0.5 GB
      - pass, 2 control outputs
-   * - ``msl_eq_grad_cfc432c9`` (``msl_eq_grad``)
+   * - ``msl_eq_grad_ead0815a`` (``msl_eq_grad``)
      - 60
      - 40,186
-     - 4 s, 0.5 GB
+     - 3 s, 0.5 GB
      - pass, every output known after the flush
-   * - ``msl_eq_lane_6d6c3577`` (``msl_eq_lane``)
+   * - ``msl_eq_lane_bb74322c`` (``msl_eq_lane``)
      - 32
      - 194,092
-     - 17 s, 2.1 GB
+     - 15 s, 2.1 GB
      - pass, every output known after the flush
-   * - ``msl_eq_radius_error_e9be0226`` (``msl_eq_radius_error``)
+   * - ``msl_eq_radius_error_769a72f0`` (``msl_eq_radius_error``)
      - 32
      - 2,635
      - 0 s, 0.0 GB
      - pass, every output known after the flush
-   * - ``msl_eq_tap_bank_b0e9c26f`` (``msl_eq_tap_bank``)
+   * - ``msl_eq_tap_bank_7352095a`` (``msl_eq_tap_bank``)
      - 1
      - 179,674
-     - 20 s, 2.1 GB
+     - 17 s, 2.1 GB
      - pass, every output known after the flush
    * - ``msl_cdc_p32`` (``msl_cdc``)
      - 1
@@ -1457,15 +1472,56 @@ from 32 cycles after release.
      - at most 3 s, 0.2 GB
      - pass, every output known after the flush
 
-``make gate GATE_UNITS=ctrl GATE_TOP="ctrl frame freq ingest" GATE_JOBS=1
-GATE_FLAGS="--lanes --reuse --gigabytes 8"`` passed ``top_e2e_p32`` with the
-control, frame, frequency and ingest netlists in place of their RTL. It
-carried 94,488 payload bits without error, and every LLR, APB read and unit
-boundary was equal to the model, with an ADC-to-LLR latency of 185 cycles.
-The build took 1,748 s at one compile job, with the first Verilator pass at
-5.8 GB resident, and the test ran in 40 s. The checkers
-``msl_commit_chain_chk``, ``msl_frame_sva``, ``msl_frame_slip_chk``,
-``msl_freq_sva`` and ``msl_ingest_sva`` were left out of that build. The same
+On commit 8cb052b, ``make gate GATE_UNITS="ctrl frame freq ingest"
+GATE_TOP="ctrl frame freq ingest" GATE_JOBS=1 GATE_FLAGS="--lanes
+--gigabytes 12 --reuse"`` passed ``top_e2e_p32`` with the control, frame,
+frequency and ingest netlists in place of their RTL. It kept the netlists of
+the first run on that commit. The test carried 94,488 payload bits without error, and every
+LLR, APB read and unit boundary was equal to the model, with an ADC-to-LLR
+latency of 185 cycles. The build took 1,706 s at one compile job, the
+Verilator run of ``tb_top`` reported 6.8 GB allocated, and the test ran in
+30 s. The checkers ``msl_commit_chain_chk``, ``msl_frame_sva``,
+``msl_frame_slip_chk``, ``msl_freq_sva`` and ``msl_ingest_sva`` were left
+out of the build. In the first run, with ``--gigabytes 8``, the same build
+was stopped after 7 minutes at 8.2 GB resident, while the lane netlists were
+compiled as hierarchical blocks, so these four netlists need more than
+8 GB. The frequency netlist now has 946,077 cells with its lanes, against
+606,820 at 3ef6029, because the coarse stages were added in between.
+
+The frequency unit was then synthesized again on the commit "List
+top_fmt_qam32_small with its spread over ten channel seeds", whose
+``msl_freq_track`` resets the drift shift to that of the reset KI, with
+``make gate GATE_UNITS=freq GATE_TOP="ctrl frame freq ingest" GATE_JOBS=1
+GATE_FLAGS="--lanes --gigabytes 12 --reuse"`` after its netlists had been
+deleted from the build folder. The control, frame and ingest netlists were
+kept. The unit's own netlist (52,348 cells, -165.4 ps) and its five lane
+netlists left reset from X with every output known, and ``top_e2e_p32``
+passed with the four netlists in place (build 1,650 s, run 33 s). The
+frequency rows of the gate tables are of this run.
+
+Both runs timed the frequency unit's own netlist at -165.4 ps at the
+slow corner, before placement as in ``make synth``. The path leaves the
+coarse stage register (``frq_stage_pipe``), fans out through a buffer tree
+and a select into the ``earlier_re`` input of the coarse pair lanes
+(``msl_freq_pair``), whose timing model needs 1,787.9 ps from that input to
+its flop. ``make gate`` reports the slack and does not fail on it.
+
+``make synth SYNTH_TOP=msl_freq SYNTH_BUILDS="large small" SYNTH_JOBS=2`` on
+the commit "State the reset rule without a promise of error-free decoding"
+found the same path in the shipped builds, from ``frq_stage_pipe[3]`` to
+``earlier_re`` of coarse pair 18, at -166.9 ps in the large build (66,906
+cells of its own, 1.79 million with its lanes) and -165.4 ps in the small
+build (57,337 and 1.22 million), in 103 s of wall time. Every lane of the
+unit has positive slack, the smallest 81.9 ps in ``msl_freq_quartic``.
+
+On the RTL of commit 3ef6029, ``make gate GATE_UNITS=ctrl GATE_TOP="ctrl
+frame freq ingest" GATE_JOBS=1 GATE_FLAGS="--lanes --reuse --gigabytes 8"``
+passed ``top_e2e_p32`` with the control, frame, frequency and ingest
+netlists in place of their RTL. It carried 94,488 payload bits without
+error, and every LLR, APB read and unit boundary was equal to the model,
+with an ADC-to-LLR latency of 185 cycles. The build took 1,748 s at one
+compile job, with the first Verilator pass at 5.8 GB resident, and the test
+ran in 40 s. The same checkers were left out of that build. The same
 test passed before with the control, frame and frequency netlists alone
 (``GATE_TOP="ctrl frame freq"``), with the same figures, a build of 1,371 s
 and a first pass at 2.9 GB.
@@ -1477,10 +1533,10 @@ frame, frequency and demapper netlists together was stopped at 15.6 GB. The
 cause was not found. The demapper lane alone took 1.5 GB in a Verilator lint
 run.
 
-The timing netlist stopped the first Verilator pass with an error, because
-one assign of the ``msl_tim_lane`` netlist holds more than 40,000
-preprocessor tokens on one line, which is Verilator's limit.
-The carrier recovery, equalizer and dispersion netlists were not tried in
+At 3ef6029, the timing netlist stopped the first Verilator pass with an
+error, because one assign of the ``msl_tim_lane`` netlist holds more than
+40,000 preprocessor tokens on one line, which is Verilator's limit. The
+carrier recovery, equalizer and dispersion netlists were not tried in
 ``top_e2e_p32`` for lack of time.
 
 Flat netlists had been run before. The flat control, frame and frequency
@@ -1644,8 +1700,9 @@ Measured with ``make pnr PNR_BLOCKS="..."`` and tabulated by
 ``syn/pnr/report.py``. Slacks are in ps after routing. Cells are counted after
 the flow's own synthesis, which gives more than ``make synth`` (5,322 against
 3,286 for the CORDIC at 28 bits). Minutes are the flow's step times on a
-machine at a load of about 20 on 8 cores, except in the last seven rows,
-where they are the wall time of ``make pnr``.
+machine at a load of about 20 on 8 cores, except in the rows from
+``cpr_slicer`` to ``cpr_product_large``, where they are the wall time of
+``make pnr``.
 
 .. list-table::
    :header-rows: 1
@@ -1986,18 +2043,6 @@ where they are the wall time of ``make pnr``.
      - 9,164
      - 0
      - 51
-   * - regs_large
-     - ``msl_regs``
-     - large
-     - 14,885
-     - 1969.9
-     - 657.0
-     - 57.6
-     - 1318.9
-     - 13.7
-     - 17,612
-     - 0
-     - 71
    * - fft_bfly_shift0
      - ``msl_fft_bfly`` (SHIFT 0, twiddle on ports)
      - large
@@ -2118,18 +2163,6 @@ where they are the wall time of ``make pnr``.
      - 8,253
      - 0
      - 22
-   * - regs_small
-     - ``msl_regs``
-     - small
-     - 14,440
-     - 1941.1
-     - 789.8
-     - 59.6
-     - 1361.9
-     - 10.9
-     - 17,317
-     - 0
-     - 58
    * - cpr_unwrap_large
      - ``msl_cpr_unwrap``
      - large
@@ -2166,9 +2199,33 @@ where they are the wall time of ``make pnr``.
      - 1,218
      - 0
      - 4
+   * - regs_large
+     - ``msl_regs``
+     - large
+     - 15,479
+     - 2064.7
+     - 753.5
+     - 64.8
+     - 1371.3
+     - 22.8
+     - 18,638
+     - 0
+     - 67
+   * - regs_small
+     - ``msl_regs``
+     - small
+     - 15,206
+     - 2019.6
+     - 536.7
+     - 37.0
+     - 1257.7
+     - 15.5
+     - 18,395
+     - 0
+     - 62
 
 The rows from ``regs_apb`` to ``cordic_freq`` were laid out on the tree whose
-RTL is that of the last complete ``make regress``, ``regs_apb`` with the hold
+RTL is that of the commit "Record the cordic_freq layout", ``regs_apb`` with the hold
 buffer limit at 100% of its cells. The rows from ``tim_nco_small`` on were laid
 out on a later tree, whose RTL includes the registered rounding constants of
 the ring quartic, with the blocks list and scripts described here.
@@ -2179,22 +2236,35 @@ The rows ``cdc_cmul``, ``freq_pair`` and ``eq_tree_grad`` were laid out on the
 tree of the last ``.ci/run``, whose RTL adds the equalizer rescale at
 ``TAG_PRE``, which none of the three holds. ``eq_tree_grad`` stopped at the
 default hold buffer count in clock tree repair on its first attempt and
-passes with ``MSL_HOLD_BUFFERS=100``, with two threads. ``monitor``,
-``regs_large`` and ``fft_bfly_shift0`` were laid out with two threads on the
-tree before the carrier-recovery refinement, whose RTL of these modules is
-that of the present tree. The last seven rows, from ``cpr_slicer`` on, were
-laid out on an unchanged clone of the tree whose last commit is "Record the
-CI run of the refined carrier recovery". Their routed-net counts and every
-area but that of ``cpr_slicer`` were not recorded, but every net with two or
-more pins was routed. The six rows after them, from ``cpr_product_small``
-on, were laid out on the same clone with two threads, and their minutes are
-the wall time of ``make pnr``. The ``regs_small`` layout is therefore of the
-register file before the pilot sums, which added seven registers, and the
-``monitor`` row above is of the monitor before its four pilot sums. Every
-routed net of these 42 layouts has its wire and none misses at either
-corner.
-The hold margins are small, 2.8 to 54.0 ps. The pins of each module are placed
-by the flow, not by its parent, so the wires between modules are not covered.
+passes with ``MSL_HOLD_BUFFERS=100``, with two threads. ``monitor`` and
+``fft_bfly_shift0`` were laid out with two threads on the tree before the
+carrier-recovery refinement. The RTL of ``msl_fft_bfly`` has not changed
+since, but the ``monitor`` row is of the monitor before its four pilot sums.
+The seven rows from ``cpr_slicer`` to ``cpr_window_small`` were laid out on
+an unchanged clone of the tree whose last commit is "Record the CI run of the
+refined carrier recovery". Their routed-net counts and every area but that of
+``cpr_slicer`` were not recorded, but every net with two or more pins was
+routed. The five rows after them, from ``cpr_product_small`` to
+``cpr_product_large``, were laid out on the same clone with two threads.
+
+The last two rows are of commit 8cb052b, whose RTL of ``msl_regs`` includes
+the seven registers of the pilot sums and the reset values of the estimator
+and loop settings. They were laid out at the same time on one clone of that
+commit, each with one thread and its own build folder:
+
+```
+make pnr PNR_BLOCKS=regs_large PNR_CORES=1 BUILD_DIR=build_rl
+make pnr PNR_BLOCKS=regs_small PNR_CORES=1 BUILD_DIR=build_rs
+```
+
+Both passed. ``make pnr`` took 67 minutes for ``regs_large`` and 62 for
+``regs_small``, the same as the flow's step times in the table, of which
+detailed routing took 57 and 52.
+
+Every routed net of these 42 layouts has its wire and none misses at either
+corner. The hold margins are small, 2.8 to 64.8 ps. The pins of each module
+are placed by the flow, not by its parent, so the wires between modules are
+not covered.
 
 The first attempt at ``seq_large``, at the default hold margin, routed every
 net with no DRC violation but ended with -3.9 ps of hold slack at the slow

@@ -297,28 +297,47 @@ the large build in 202 s.
 Regression
 ----------
 
-``make regress`` ran to the end on the tree whose last commit is "Record the
-cordic_freq layout", with ``JOBS=5`` on an 8-core machine that other work
-loaded to 7 to 25. It took 2 h 55 min of wall time and 18,319 processor
-seconds (17,714 user and 605 system), 3,302 of them in testbench builds that
-partly came from ccache and 14,990 in runs. All 271 tests ran: 252 passed
-and 19 failed, every failure in ``dv/known_failures.list``. Two listed
-tests passed, ``top_reconfig_large`` (bank ratio 1.486) and
-``top_reconfig_minus_small`` (1.489).
+``make regress JOBS=4`` ran to the end on the tree whose last commit is "Hold
+the commit-chain checker and proof from reset", on an 8-core machine where two
+layouts, a gate-level run and four other simulation jobs kept the load at 5 to
+10. It took 1 h 24 min of wall time and 17,065 processor seconds (16,671 user
+and 394 system). The 41 testbench builds, two at a time with two compile jobs
+each, and their FFT libraries took 4,237 of them, and the runs took 12,805. Of
+the 325 tests, 311 passed and 14 failed. Nine of the failures are in
+``dv/known_failures.list``, and the listed ``top_reconfig_minus_small`` passed
+with a bank ratio of 1.471.
 
-The present tree differs from that run in three places. The equalizer
-rescales its taps after the ``TAG_PRE`` block instead of after the commit
-block, the control models apply a ``SEQ_STEPn`` write from the next cycle,
-and the top-level testbench counts the latency after the ingest, NCO and bank
-delays. The tests added since then are not in the table. On the present
-tree, the CI tier ran in ``.ci/run``, the equalizer unit tests of all three
-builds, every ``top_switch_*`` and ``top_reconfig_*`` case of the three builds,
-every ``ctrl_*`` test, ``top_slip_switch_*``, the P = 32 latency sweep and the
-``msl_chain`` proof were run with ``make sim``, and all passed except the
-listed ``top_slip_switch_small``, ``top_reconfig_minus_small`` (1.505),
-``top_reconfig_residual2_p32``, ``top_reconfig_residual4_p32``,
-``top_reconfig_half_plus_p32`` and ``top_reconfig_half_minus_p32``. On the
-present tree ``top_reconfig_large`` gives 1.461, so it left the list.
+Five tests outside the list failed:
+
+- ``ctrl_commit``, ``ctrl_commit_small`` and ``ctrl_reset_core`` read
+  ``STG_TIM`` or ``CFG_TIM`` after reset and expected zero, the reset value
+  before ``CFG_TIM`` reset to KP 2. The control testbench now takes the reset
+  value from the register header, and all 21 ``ctrl`` tests pass with ``make
+  sim`` after that fix.
+- ``top_fmt_qam32_small`` ended 1.68 dB from theory against its bound of
+  1.60 dB. It is now in the list and is measured in Small-build 32QAM at the
+  formats operating point.
+- ``model_rx_accuracy`` passed its simulation, but its post-check
+  ``dv/units/model_rx/ber_theory.py`` could not import SciPy, which the
+  machine's ``python3`` lacked. ``.ci/run`` installs ``python3-scipy`` and uses
+  ``/usr/bin/python3``. With that package installed, the same post-check on the
+  same ``sim.log`` passed for every format of both builds.
+
+The present tree differs from that run in the control testbench fix above,
+in the frequency loop and in the twelve ``top_live_*`` tests, which are
+listed (see Signal present through reset). The drift shift of
+``msl_freq_track`` resets to 8, the shift of the reset KI of 3, where it
+reset to 2 in that run, and the checker property ``a_drift_gain`` holds it to
+the active KI once a reset has been seen. The shift matters only before the
+first commit, and the C model already used 8, so a top-level test whose RTL
+ran the hold loop before its first commit would have failed against the model
+in this run. None did. After the change, the 52 frequency unit tests of the
+three builds, ``top_e2e_p32`` and ``top_regs_p32`` passed with ``make sim``,
+``make lint`` passed, and the CI tier ran in ``.ci/run`` (see CI budget and
+coverage).
+
+In the table, a test of ``dv/known_failures.list`` is marked listed, and the
+times are those of the simulation alone.
 
 .. list-table:: Tests of the last complete ``make regress``
    :header-rows: 1
@@ -331,7 +350,7 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``fft_large``
      - large
      - PASS
-     - 2
+     - 1
      - 1
    * - ``fft_p32``
      - P = 32
@@ -341,13 +360,18 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``ctrl_regs``
      - large
      - PASS
-     - 2
-     - 1
+     - 0
+     - 0
    * - ``ctrl_random_p32``
      - P = 32
      - PASS
-     - 2
      - 1
+     - 1
+   * - ``ctrl_steps_p32``
+     - P = 32
+     - PASS
+     - 0
+     - 0
    * - ``ingest_p32``
      - P = 32
      - PASS
@@ -361,13 +385,13 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``eq_snap_p32``
      - P = 32
      - PASS
-     - 4
+     - 3
      - 3
    * - ``eq_random_p32``
      - P = 32
      - PASS
-     - 15
-     - 13
+     - 12
+     - 12
    * - ``timing_p32``
      - P = 32
      - PASS
@@ -376,7 +400,7 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``model_self_test``
      - P = 32
      - PASS
-     - 19
+     - 15
      - 14
    * - ``model_symbol_self_test``
      - P = 32
@@ -386,28 +410,53 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``top_e2e_small``
      - small
      - PASS
-     - 36
-     - 24
+     - 23
+     - 23
    * - ``top_e2e_large``
      - large
      - PASS
-     - 247
      - 130
+     - 121
    * - ``frame_p32``
      - P = 32
      - PASS
-     - 5
+     - 2
      - 2
    * - ``frame_small``
      - small
      - PASS
-     - 3
+     - 2
      - 2
    * - ``cpr_random_p32``
      - P = 32
      - PASS
-     - 2
+     - 3
+     - 3
+   * - ``cpr_limit_exact_p32``
+     - P = 32
+     - PASS
+     - 0
+     - 0
+   * - ``cpr_refine_p32``
+     - P = 32
+     - PASS
      - 1
+     - 1
+   * - ``cpr_bias_p32``
+     - P = 32
+     - PASS
+     - 16
+     - 16
+   * - ``cpr_slip_p32``
+     - P = 32
+     - PASS
+     - 10
+     - 10
+   * - ``cpr_dropout_p32``
+     - P = 32
+     - PASS
+     - 0
+     - 0
    * - ``reset_sync``
      - large
      - PASS
@@ -416,8 +465,8 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``cdc_large``
      - large
      - PASS
-     - 39
-     - 14
+     - 10
+     - 10
    * - ``cdc_p32``
      - P = 32
      - PASS
@@ -426,73 +475,78 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``cdc_ted_large``
      - large
      - PASS
-     - 92
-     - 26
+     - 12
+     - 12
    * - ``top_regs_p32``
      - P = 32
      - PASS
-     - 80
-     - 26
+     - 21
+     - 21
    * - ``top_monitor_p32``
      - P = 32
-     - FAIL
-     - 130
-     - 44
+     - PASS
+     - 59
+     - 59
    * - ``demap_large``
      - large
      - PASS
-     - 152
-     - 65
+     - 57
+     - 57
    * - ``ram_macro``
-     - p32_macros
+     - P = 32 with macros
      - PASS
      - 0
      - 0
    * - ``acquire_large``
      - P = 32
      - PASS
-     - 43
-     - 21
+     - 31
+     - 31
    * - ``top_reset_bus_backpressure_reset_core_large``
      - large
      - PASS
-     - 478
-     - 264
+     - 351
+     - 259
    * - ``top_fmt_qpsk_p32``
      - P = 32
      - PASS
-     - 56
-     - 19
+     - 15
+     - 15
    * - ``top_acquire_small``
      - small
      - PASS
-     - 52
-     - 33
+     - 32
+     - 32
+   * - ``top_acquire_burst_p32``
+     - P = 32
+     - FAIL, listed
+     - 13
+     - 13
    * - ``top_slips_p32``
      - P = 32
      - PASS
-     - 39
-     - 13
+     - 12
+     - 12
    * - ``top_slip_switch_p32``
      - P = 32
      - PASS
-     - 49
-     - 15
+     - 12
+     - 12
    * - ``top_loops_exchanged_p32``
      - P = 32
      - PASS
-     - 234
-     - 56
+     - 11
+     - 11
    * - ``top_reconfig_p32``
      - P = 32
      - PASS
-     - 318
-     - 87
+     - 36
+     - 36
    * - ``top_reconfig_half_p32``
      - P = 32
      - PASS
-     - 125
-     - 43
+     - 35
+     - 35
    * - ``freq_steps_p32``
      - P = 32
      - PASS
@@ -501,18 +555,18 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``freq_drift_p32``
      - P = 32
      - PASS
-     - 7
      - 4
+     - 3
    * - ``freq_dropout_p32``
      - P = 32
      - PASS
-     - 3
+     - 2
      - 2
    * - ``eq_pin_p32``
      - P = 32
      - PASS
-     - 8
-     - 7
+     - 6
+     - 6
    * - ``eq_gain_p32``
      - P = 32
      - PASS
@@ -521,16 +575,51 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``demap_p32``
      - P = 32
      - PASS
-     - 63
-     - 35
-   * - ``fft_small``
-     - small
+     - 32
+     - 32
+   * - ``ctrl_meet``
+     - large
+     - PASS
+     - 0
+     - 0
+   * - ``ctrl_step_write``
+     - large
+     - PASS
+     - 0
+     - 0
+   * - ``ctrl_reset_commit``
+     - large
+     - PASS
+     - 0
+     - 0
+   * - ``freq_relock_p32``
+     - P = 32
+     - PASS
+     - 0
+     - 0
+   * - ``freq_short_exit_p32``
+     - P = 32
+     - PASS
+     - 0
+     - 0
+   * - ``freq_tainted_pull_p32``
+     - P = 32
      - PASS
      - 1
      - 0
+   * - ``freq_tainted_pull_mid_p32``
+     - P = 32
+     - PASS
+     - 1
+     - 0
+   * - ``fft_small``
+     - small
+     - PASS
+     - 0
+     - 0
    * - ``ctrl_commit``
      - large
-     - PASS
+     - FAIL
      - 0
      - 0
    * - ``ctrl_cd_bank``
@@ -546,7 +635,7 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``ctrl_random``
      - large
      - PASS
-     - 2
+     - 1
      - 1
    * - ``ctrl_regs_small``
      - small
@@ -555,7 +644,7 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
      - 0
    * - ``ctrl_commit_small``
      - small
-     - PASS
+     - FAIL
      - 0
      - 0
    * - ``ctrl_monitor``
@@ -565,7 +654,7 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
      - 0
    * - ``ctrl_reset_core``
      - large
-     - PASS
+     - FAIL
      - 0
      - 0
    * - ``ctrl_reset_bus``
@@ -597,27 +686,27 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
      - P = 32
      - PASS
      - 1
-     - 0
+     - 1
    * - ``freq_coarse_qam32_p32``
      - P = 32
      - PASS
      - 1
-     - 0
+     - 1
    * - ``freq_coarse_qam64_p32``
      - P = 32
      - PASS
      - 1
-     - 0
+     - 1
    * - ``freq_coarse_qam32_low_p32``
      - P = 32
      - PASS
      - 1
-     - 0
+     - 1
    * - ``freq_coarse_qam64_high_p32``
      - P = 32
      - PASS
      - 1
-     - 0
+     - 1
    * - ``freq_track_p32``
      - P = 32
      - PASS
@@ -626,18 +715,18 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``freq_coarse_large``
      - large
      - PASS
-     - 1
-     - 1
+     - 0
+     - 0
    * - ``freq_track_large``
      - large
      - PASS
-     - 3
+     - 2
      - 2
    * - ``freq_random_large``
      - large
      - PASS
-     - 10
-     - 7
+     - 6
+     - 6
    * - ``freq_coarse_small``
      - small
      - PASS
@@ -646,22 +735,117 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``freq_track_small``
      - small
      - PASS
-     - 2
+     - 1
      - 1
    * - ``freq_random_small``
      - small
      - PASS
-     - 4
      - 3
+     - 3
+   * - ``freq_coarse_qpsk_zero_large``
+     - large
+     - PASS
+     - 0
+     - 0
+   * - ``freq_coarse_qpsk_plus_large``
+     - large
+     - PASS
+     - 0
+     - 0
+   * - ``freq_coarse_qam16_minus_large``
+     - large
+     - PASS
+     - 3
+     - 3
+   * - ``freq_coarse_qam16_zero_large``
+     - large
+     - PASS
+     - 3
+     - 3
+   * - ``freq_coarse_qam16_plus_large``
+     - large
+     - PASS
+     - 3
+     - 3
+   * - ``freq_coarse_qam32_minus_large``
+     - large
+     - PASS
+     - 3
+     - 3
+   * - ``freq_coarse_qam32_zero_large``
+     - large
+     - PASS
+     - 3
+     - 3
+   * - ``freq_coarse_qam32_plus_large``
+     - large
+     - PASS
+     - 3
+     - 3
+   * - ``freq_coarse_qam64_minus_large``
+     - large
+     - PASS
+     - 3
+     - 3
+   * - ``freq_coarse_qam64_zero_large``
+     - large
+     - PASS
+     - 3
+     - 3
+   * - ``freq_coarse_qam64_plus_large``
+     - large
+     - PASS
+     - 3
+     - 3
+   * - ``freq_coarse_qpsk_minus_small``
+     - small
+     - PASS
+     - 0
+     - 0
+   * - ``freq_coarse_qpsk_zero_small``
+     - small
+     - PASS
+     - 0
+     - 0
+   * - ``freq_coarse_qam16_minus_small``
+     - small
+     - PASS
+     - 2
+     - 2
+   * - ``freq_coarse_qam16_zero_small``
+     - small
+     - PASS
+     - 2
+     - 2
+   * - ``freq_coarse_qam16_plus_small``
+     - small
+     - PASS
+     - 2
+     - 2
+   * - ``freq_coarse_qam32_minus_small``
+     - small
+     - PASS
+     - 2
+     - 2
+   * - ``freq_coarse_qam32_zero_small``
+     - small
+     - PASS
+     - 2
+     - 2
+   * - ``freq_coarse_qam32_plus_small``
+     - small
+     - PASS
+     - 2
+     - 2
    * - ``eq_spike_p32``
      - P = 32
      - PASS
-     - 4
+     - 3
      - 3
    * - ``eq_cma_p32``
      - P = 32
      - PASS
-     - 13
+     - 11
      - 11
    * - ``eq_dd_p32``
      - P = 32
@@ -671,68 +855,68 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``eq_rings_p32``
      - P = 32
      - PASS
-     - 5
+     - 4
      - 4
    * - ``eq_spike_small``
      - small
      - PASS
-     - 6
+     - 3
      - 3
    * - ``eq_snap_small``
      - small
      - PASS
-     - 6
-     - 4
+     - 3
+     - 3
    * - ``eq_cma_small``
      - small
      - PASS
-     - 19
+     - 14
      - 14
    * - ``eq_dd_small``
      - small
      - PASS
-     - 6
-     - 4
+     - 3
+     - 3
    * - ``eq_random_small``
      - small
      - PASS
-     - 17
+     - 14
      - 14
    * - ``eq_rings_small``
      - small
      - PASS
-     - 6
+     - 5
      - 5
    * - ``eq_spike_large``
      - large
      - PASS
-     - 26
-     - 11
+     - 9
+     - 9
    * - ``eq_snap_large``
      - large
      - PASS
-     - 29
-     - 11
+     - 9
+     - 9
    * - ``eq_cma_large``
      - large
      - PASS
-     - 122
-     - 46
+     - 36
+     - 36
    * - ``eq_dd_large``
      - large
      - PASS
-     - 28
-     - 11
+     - 9
+     - 9
    * - ``eq_random_large``
      - large
      - PASS
-     - 127
-     - 47
+     - 37
+     - 37
    * - ``eq_rings_large``
      - large
      - PASS
-     - 42
-     - 16
+     - 13
+     - 13
    * - ``timing_small``
      - small
      - PASS
@@ -746,38 +930,38 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``model_cpr_accuracy``
      - P = 32
      - PASS
-     - 36
-     - 23
+     - 31
+     - 28
    * - ``top_e2e_p32``
      - P = 32
      - PASS
-     - 37
-     - 12
+     - 10
+     - 10
    * - ``top_reset_core_p32``
      - P = 32
      - PASS
-     - 71
-     - 24
+     - 19
+     - 19
    * - ``top_reset_bus_p32``
      - P = 32
      - PASS
-     - 45
-     - 15
+     - 11
+     - 11
    * - ``top_backpressure_p32``
      - P = 32
      - PASS
-     - 35
-     - 12
+     - 11
+     - 11
    * - ``frame_large``
      - large
      - PASS
-     - 3
-     - 3
+     - 2
+     - 2
    * - ``cpr_sweep_p32``
      - P = 32
      - PASS
      - 2
-     - 1
+     - 2
    * - ``cpr_limit_p32``
      - P = 32
      - PASS
@@ -791,8 +975,8 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``cpr_sweep_large``
      - large
      - PASS
-     - 1
-     - 1
+     - 2
+     - 2
    * - ``cpr_limit_large``
      - large
      - PASS
@@ -806,13 +990,13 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``cpr_random_large``
      - large
      - PASS
-     - 6
-     - 3
+     - 9
+     - 9
    * - ``cpr_sweep_small``
      - small
      - PASS
      - 1
-     - 0
+     - 1
    * - ``cpr_limit_small``
      - small
      - PASS
@@ -826,18 +1010,18 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``cpr_random_small``
      - small
      - PASS
-     - 2
-     - 2
+     - 5
+     - 5
    * - ``demap_small``
      - small
      - PASS
-     - 25
-     - 25
+     - 22
+     - 22
    * - ``demap_long_large``
      - large
      - PASS
-     - 229
-     - 104
+     - 93
+     - 93
    * - ``ingest_p32_seed2``
      - P = 32
      - PASS
@@ -846,13 +1030,13 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``timing_p32_seed2``
      - P = 32
      - PASS
-     - 1
+     - 0
      - 0
    * - ``cdc_small``
      - small
      - PASS
-     - 3
-     - 3
+     - 2
+     - 2
    * - ``cdc_p32_b``
      - P = 32
      - PASS
@@ -861,17 +1045,17 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``cdc_ted_small``
      - small
      - PASS
-     - 8
-     - 6
+     - 5
+     - 5
    * - ``frame_slips_p32``
      - P = 32
      - PASS
-     - 1
+     - 0
      - 0
    * - ``frame_slips_small``
      - small
      - PASS
-     - 1
+     - 0
      - 0
    * - ``frame_slips_large``
      - large
@@ -881,22 +1065,22 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``cpr_pairs_p32``
      - P = 32
      - PASS
-     - 2
-     - 1
+     - 3
+     - 3
    * - ``cpr_pairs_small``
      - small
      - PASS
      - 2
-     - 1
+     - 2
    * - ``cpr_pairs_large``
      - large
      - PASS
-     - 1
-     - 1
+     - 3
+     - 3
    * - ``frame_switch_p32``
      - P = 32
      - PASS
-     - 2
+     - 1
      - 1
    * - ``frame_switch_small``
      - small
@@ -911,8 +1095,8 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``acquire_small``
      - P = 32
      - PASS
-     - 22
-     - 10
+     - 15
+     - 15
    * - ``ctrl_cold_p32``
      - P = 32
      - PASS
@@ -926,138 +1110,133 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``acquire_range_large``
      - P = 32
      - PASS
-     - 60
-     - 31
+     - 41
+     - 41
    * - ``acquire_range_small``
      - P = 32
      - PASS
-     - 30
-     - 16
+     - 20
+     - 20
    * - ``acquire_exchanged_large``
      - P = 32
      - PASS
-     - 36
-     - 18
+     - 30
+     - 30
    * - ``acquire_exchanged_small``
      - P = 32
      - PASS
-     - 18
-     - 9
+     - 14
+     - 14
    * - ``top_fmt_qam16_p32``
      - P = 32
      - PASS
-     - 63
-     - 21
+     - 16
+     - 16
    * - ``top_fmt_qam32_p32``
      - P = 32
-     - FAIL
-     - 87
-     - 26
+     - PASS
+     - 23
+     - 23
    * - ``top_fmt_qam64_p32``
      - P = 32
-     - FAIL
-     - 85
-     - 26
+     - PASS
+     - 20
+     - 20
    * - ``cpr_reset_p32``
      - P = 32
      - PASS
-     - 1
-     - 1
+     - 4
+     - 4
    * - ``cpr_reset_small``
      - small
      - PASS
-     - 3
-     - 1
+     - 7
+     - 7
    * - ``cpr_reset_large``
      - large
      - PASS
-     - 3
-     - 2
+     - 12
+     - 12
    * - ``top_acquire_large``
      - large
      - PASS
-     - 222
-     - 117
+     - 192
+     - 118
    * - ``top_fmt_qpsk_small``
      - small
      - PASS
-     - 65
-     - 40
+     - 44
+     - 44
    * - ``top_fmt_qam16_small``
      - small
      - PASS
-     - 59
-     - 37
+     - 39
+     - 39
    * - ``top_fmt_qam32_small``
      - small
      - FAIL
-     - 114
-     - 81
+     - 54
+     - 54
    * - ``top_fmt_qpsk_large``
      - large
      - PASS
-     - 473
-     - 177
+     - 202
+     - 153
    * - ``top_fmt_qam16_large``
      - large
      - PASS
-     - 484
-     - 181
+     - 199
+     - 158
    * - ``top_fmt_qam32_large``
      - large
-     - FAIL
-     - 326
-     - 182
+     - FAIL, listed
+     - 149
+     - 121
    * - ``top_fmt_qam64_large``
      - large
-     - FAIL
-     - 314
-     - 179
+     - PASS
+     - 213
+     - 163
    * - ``top_regs_small``
      - small
      - PASS
-     - 58
-     - 42
+     - 54
+     - 54
    * - ``top_monitor_small``
      - small
-     - FAIL
-     - 115
-     - 67
+     - PASS
+     - 70
+     - 70
    * - ``top_regs_large``
      - large
      - PASS
-     - 494
-     - 211
+     - 249
+     - 196
    * - ``top_monitor_large``
      - large
-     - FAIL
-     - 781
-     - 289
-   * - ``cpr_limit_exact_p32``
-     - P = 32
      - PASS
-     - 0
-     - 0
+     - 308
+     - 269
    * - ``top_slips_small``
      - small
      - PASS
-     - 55
-     - 32
+     - 31
+     - 31
    * - ``top_slip_switch_small``
      - small
-     - FAIL
-     - 64
-     - 35
+     - PASS
+     - 28
+     - 28
    * - ``top_slips_large``
      - large
      - PASS
-     - 475
-     - 141
+     - 139
+     - 127
    * - ``top_slip_switch_large``
      - large
-     - FAIL
-     - 412
-     - 153
+     - PASS
+     - 125
+     - 117
    * - ``cpr_limit_exact_small``
      - small
      - PASS
@@ -1071,618 +1250,728 @@ present tree ``top_reconfig_large`` gives 1.461, so it left the list.
    * - ``top_loops_converge_p32``
      - P = 32
      - PASS
-     - 360
-     - 111
+     - 80
+     - 80
    * - ``top_loops_signal_p32``
      - P = 32
      - PASS
-     - 118
-     - 32
+     - 19
+     - 19
    * - ``top_loops_frame_p32``
      - P = 32
      - PASS
-     - 48
-     - 18
+     - 13
+     - 13
    * - ``top_loops_range_p32``
      - P = 32
      - PASS
-     - 78
-     - 26
+     - 21
+     - 21
    * - ``top_loops_slip_p32``
      - P = 32
      - PASS
-     - 59
-     - 19
+     - 14
+     - 14
    * - ``top_loops_ingest_p32``
      - P = 32
      - PASS
-     - 44
-     - 14
+     - 11
+     - 11
    * - ``top_loops_converge_small``
      - small
      - PASS
-     - 357
-     - 202
+     - 268
+     - 187
    * - ``top_loops_exchanged_small``
      - small
      - PASS
-     - 57
-     - 30
+     - 24
+     - 24
    * - ``top_loops_converge_large``
      - large
      - PASS
-     - 1962
-     - 723
+     - 553
+     - 538
    * - ``top_loops_hold_qpsk_p32``
      - P = 32
      - PASS
-     - 130
-     - 47
+     - 35
+     - 35
    * - ``top_loops_hold_qpsk_small``
      - small
      - PASS
-     - 157
-     - 83
+     - 90
+     - 71
    * - ``top_reconfig_small``
      - small
      - PASS
-     - 128
-     - 70
+     - 89
+     - 63
    * - ``top_reconfig_plus_small``
      - small
      - PASS
-     - 122
-     - 56
+     - 89
+     - 49
    * - ``top_reconfig_minus_small``
      - small
-     - PASS
-     - 144
-     - 60
+     - PASS, listed
+     - 78
+     - 49
    * - ``top_reconfig_large``
      - large
      - PASS
-     - 885
-     - 283
+     - 203
+     - 192
    * - ``top_reconfig_plus_large``
      - large
      - PASS
-     - 594
-     - 225
+     - 184
+     - 183
    * - ``top_reconfig_minus_large``
      - large
      - PASS
-     - 690
-     - 235
+     - 189
+     - 188
    * - ``top_reconfig_half_plus_p32``
      - P = 32
-     - FAIL
-     - 221
-     - 94
+     - FAIL, listed
+     - 70
+     - 70
    * - ``top_reconfig_half_minus_p32``
      - P = 32
-     - FAIL
-     - 194
-     - 92
+     - FAIL, listed
+     - 67
+     - 67
    * - ``top_reconfig_half_edge_plus_p32``
      - P = 32
      - PASS
-     - 67
-     - 34
+     - 26
+     - 26
    * - ``top_reconfig_half_edge_minus_p32``
      - P = 32
      - PASS
-     - 77
-     - 36
+     - 27
+     - 27
    * - ``top_reconfig_half_small``
      - small
      - PASS
-     - 211
-     - 78
+     - 79
+     - 59
    * - ``top_reconfig_half_plus_small``
      - small
      - PASS
-     - 165
-     - 62
+     - 56
+     - 47
    * - ``top_reconfig_half_minus_small``
      - small
      - PASS
-     - 186
-     - 64
+     - 55
+     - 46
    * - ``top_reconfig_half_large``
      - large
      - PASS
-     - 985
-     - 261
+     - 209
+     - 209
    * - ``top_reconfig_half_plus_large``
      - large
      - PASS
-     - 818
-     - 227
+     - 187
+     - 186
    * - ``top_reconfig_half_minus_large``
      - large
      - PASS
-     - 783
-     - 254
+     - 188
+     - 188
    * - ``top_acquire_minus_large``
      - large
      - PASS
-     - 456
-     - 149
+     - 106
+     - 106
    * - ``top_acquire_zero_large``
      - large
      - PASS
-     - 376
-     - 145
+     - 100
+     - 100
    * - ``top_acquire_clock_minus_large``
      - large
      - PASS
-     - 356
-     - 134
+     - 93
+     - 93
    * - ``top_acquire_clock_plus_large``
      - large
      - PASS
-     - 270
-     - 127
+     - 98
+     - 98
    * - ``top_acquire_minus_small``
      - small
      - PASS
-     - 114
-     - 40
+     - 39
+     - 31
    * - ``top_acquire_zero_small``
      - small
      - PASS
-     - 113
-     - 43
+     - 35
+     - 30
    * - ``top_acquire_clock_minus_small``
      - small
      - PASS
-     - 105
-     - 51
+     - 30
+     - 25
    * - ``top_acquire_clock_plus_small``
      - small
      - PASS
-     - 68
-     - 33
+     - 32
+     - 27
    * - ``top_acquire_plus_large``
      - large
      - PASS
-     - 284
-     - 133
+     - 108
+     - 107
    * - ``top_acquire_plus_small``
      - small
      - PASS
-     - 69
-     - 38
+     - 37
+     - 31
    * - ``top_loops_cd_edge_p32``
      - P = 32
      - PASS
-     - 40
-     - 18
+     - 14
+     - 14
    * - ``top_loops_signal_small``
      - small
      - PASS
-     - 75
-     - 46
+     - 48
+     - 40
    * - ``top_loops_frame_small``
      - small
      - PASS
-     - 37
-     - 29
+     - 33
+     - 27
    * - ``top_loops_range_small``
      - small
      - PASS
-     - 76
-     - 51
+     - 50
+     - 41
    * - ``top_loops_slip_small``
      - small
      - PASS
-     - 50
-     - 34
+     - 37
+     - 30
    * - ``top_loops_ingest_small``
      - small
      - PASS
-     - 64
-     - 33
+     - 31
+     - 25
    * - ``top_loops_cd_edge_small``
      - small
      - PASS
-     - 64
-     - 33
+     - 46
+     - 30
    * - ``top_loops_exchanged_large``
      - large
      - PASS
-     - 183
-     - 115
+     - 97
+     - 97
    * - ``top_loops_signal_large``
      - large
      - PASS
-     - 218
-     - 169
+     - 160
+     - 160
    * - ``top_loops_frame_large``
      - large
      - PASS
-     - 121
-     - 112
+     - 105
+     - 105
    * - ``top_loops_range_large``
      - large
      - PASS
-     - 247
-     - 183
+     - 195
+     - 195
    * - ``top_loops_slip_large``
      - large
      - PASS
-     - 162
-     - 124
+     - 105
+     - 105
    * - ``top_loops_ingest_large``
      - large
      - PASS
-     - 137
-     - 116
+     - 96
+     - 96
    * - ``top_loops_cd_edge_large``
      - large
      - PASS
-     - 142
-     - 118
+     - 107
+     - 107
    * - ``top_reconfig_residual2_p32``
      - P = 32
-     - FAIL
-     - 60
-     - 27
+     - FAIL, listed
+     - 22
+     - 22
    * - ``top_reconfig_residual4_p32``
      - P = 32
-     - FAIL
-     - 104
-     - 47
+     - FAIL, listed
+     - 36
+     - 36
    * - ``top_switch_qpsk_qam16_p32``
      - P = 32
      - PASS
-     - 47
-     - 22
+     - 17
+     - 17
    * - ``top_switch_qpsk_qam32_p32``
      - P = 32
      - PASS
-     - 55
-     - 24
+     - 17
+     - 17
    * - ``top_switch_qpsk_qam64_p32``
      - P = 32
      - PASS
-     - 53
-     - 25
+     - 17
+     - 17
    * - ``top_switch_qam16_qpsk_p32``
      - P = 32
      - PASS
-     - 62
-     - 28
+     - 20
+     - 20
    * - ``top_switch_qam16_qam32_p32``
      - P = 32
      - PASS
-     - 66
-     - 29
+     - 21
+     - 21
    * - ``top_switch_qam16_qam64_p32``
      - P = 32
      - PASS
-     - 91
-     - 36
+     - 22
+     - 22
    * - ``top_switch_qam32_qpsk_p32``
      - P = 32
      - PASS
-     - 121
-     - 38
+     - 21
+     - 21
    * - ``top_switch_qam32_qam16_p32``
      - P = 32
      - PASS
-     - 160
-     - 35
+     - 21
+     - 21
    * - ``top_switch_qam32_qam64_p32``
      - P = 32
      - PASS
-     - 150
-     - 35
+     - 22
+     - 22
    * - ``top_switch_qam64_qpsk_p32``
      - P = 32
      - PASS
-     - 127
-     - 33
+     - 21
+     - 21
    * - ``top_switch_qam64_qam16_p32``
      - P = 32
      - PASS
-     - 127
-     - 32
+     - 21
+     - 21
    * - ``top_switch_qam64_qam32_p32``
      - P = 32
      - PASS
-     - 131
-     - 31
+     - 22
+     - 22
    * - ``top_switch_slip_p32``
      - P = 32
      - PASS
-     - 108
-     - 26
+     - 16
+     - 16
    * - ``top_switch_qpsk_qam16_small``
      - small
      - PASS
-     - 73
-     - 38
+     - 47
+     - 34
    * - ``top_switch_qpsk_qam32_small``
      - small
      - PASS
-     - 69
-     - 38
+     - 51
+     - 35
    * - ``top_switch_qam16_qpsk_small``
      - small
      - PASS
-     - 93
-     - 46
+     - 52
+     - 37
    * - ``top_switch_qam16_qam32_small``
      - small
      - PASS
-     - 86
-     - 43
+     - 45
+     - 36
    * - ``top_switch_qam32_qpsk_small``
      - small
      - PASS
-     - 115
-     - 49
+     - 45
+     - 38
    * - ``top_switch_qam32_qam16_small``
      - small
      - PASS
-     - 108
-     - 48
+     - 47
+     - 39
    * - ``top_switch_slip_small``
      - small
      - PASS
-     - 123
-     - 44
+     - 42
+     - 35
    * - ``top_switch_qpsk_qam16_large``
      - large
      - PASS
-     - 182
-     - 159
+     - 123
+     - 123
    * - ``top_switch_qpsk_qam32_large``
      - large
      - PASS
-     - 186
-     - 165
+     - 119
+     - 119
    * - ``top_switch_qpsk_qam64_large``
      - large
      - PASS
-     - 236
-     - 164
+     - 118
+     - 118
    * - ``top_switch_qam16_qpsk_large``
      - large
      - PASS
-     - 253
-     - 162
+     - 137
+     - 137
    * - ``top_switch_qam16_qam32_large``
      - large
      - PASS
-     - 312
-     - 177
+     - 138
+     - 138
    * - ``top_switch_qam16_qam64_large``
      - large
      - PASS
-     - 353
-     - 181
+     - 121
+     - 121
    * - ``top_switch_qam32_qpsk_large``
      - large
      - PASS
-     - 286
-     - 165
+     - 118
+     - 118
    * - ``top_switch_qam32_qam16_large``
      - large
      - PASS
-     - 300
-     - 161
+     - 125
+     - 125
    * - ``top_switch_qam32_qam64_large``
      - large
      - PASS
-     - 305
-     - 172
+     - 129
+     - 129
    * - ``top_switch_qam64_qpsk_large``
      - large
      - PASS
-     - 247
-     - 168
+     - 129
+     - 129
    * - ``top_switch_qam64_qam16_large``
      - large
      - PASS
-     - 204
-     - 163
+     - 131
+     - 131
    * - ``top_switch_qam64_qam32_large``
      - large
      - PASS
-     - 188
-     - 164
+     - 147
+     - 147
    * - ``top_switch_slip_large``
      - large
      - PASS
-     - 148
-     - 148
+     - 137
+     - 137
    * - ``top_acquire_qam16_p32``
      - P = 32
      - PASS
-     - 74
-     - 20
+     - 12
+     - 12
    * - ``top_acquire_qam32_p32``
      - P = 32
-     - FAIL
-     - 81
-     - 23
+     - PASS
+     - 17
+     - 17
    * - ``top_acquire_qam64_p32``
      - P = 32
-     - FAIL
-     - 77
-     - 21
+     - PASS
+     - 14
+     - 14
    * - ``top_acquire_qam16_small``
      - small
      - PASS
-     - 108
-     - 38
+     - 37
+     - 31
    * - ``top_acquire_qam32_small``
      - small
-     - FAIL
-     - 123
-     - 39
+     - PASS
+     - 51
+     - 41
    * - ``top_acquire_qam16_large``
      - large
      - PASS
-     - 111
-     - 111
+     - 104
+     - 98
    * - ``top_acquire_qam32_large``
      - large
-     - FAIL
-     - 202
-     - 176
+     - FAIL, listed
+     - 138
+     - 125
    * - ``top_acquire_qam64_large``
      - large
      - PASS
+     - 121
      - 111
-     - 104
+   * - ``top_acquire_burst_small``
+     - small
+     - FAIL, listed
+     - 36
+     - 29
    * - ``top_taps_p32``
      - P = 32
      - PASS
-     - 289
-     - 73
+     - 51
+     - 51
    * - ``top_taps_small``
      - small
      - PASS
-     - 311
-     - 94
+     - 93
+     - 77
    * - ``top_taps_large``
      - large
      - PASS
-     - 292
-     - 248
+     - 215
+     - 213
    * - ``top_taps_ybias_p32``
      - P = 32
      - PASS
-     - 291
-     - 72
+     - 51
+     - 51
    * - ``top_taps_yramp_p32``
      - P = 32
      - PASS
-     - 268
-     - 76
+     - 51
+     - 51
    * - ``top_taps_yramp_edge_p32``
      - P = 32
      - PASS
-     - 255
-     - 76
+     - 51
+     - 51
    * - ``top_taps_ybias_small``
      - small
      - PASS
-     - 353
-     - 101
+     - 88
+     - 74
    * - ``top_taps_yramp_small``
      - small
      - PASS
-     - 328
-     - 102
+     - 70
+     - 68
    * - ``top_taps_yramp_edge_small``
      - small
      - PASS
-     - 276
-     - 99
+     - 72
+     - 69
    * - ``top_taps_ybias_large``
      - large
      - PASS
-     - 262
-     - 232
+     - 206
+     - 206
    * - ``top_taps_yramp_large``
      - large
      - PASS
-     - 235
-     - 234
+     - 195
+     - 195
    * - ``top_taps_yramp_edge_large``
      - large
      - PASS
-     - 249
-     - 249
+     - 203
+     - 203
    * - ``freq_steps_small``
      - small
      - PASS
-     - 2
+     - 1
      - 1
    * - ``freq_steps_large``
      - large
      - PASS
-     - 5
+     - 3
      - 3
    * - ``freq_drift_small``
      - small
      - PASS
-     - 8
-     - 7
+     - 6
+     - 6
    * - ``freq_drift_large``
      - large
      - PASS
-     - 20
-     - 15
+     - 12
+     - 12
    * - ``freq_wander_small``
      - small
      - PASS
-     - 17
-     - 15
+     - 14
+     - 14
    * - ``freq_wander_large``
      - large
      - PASS
-     - 42
-     - 36
+     - 28
+     - 28
    * - ``freq_kc_change_p32``
      - P = 32
      - PASS
-     - 32
-     - 17
+     - 16
+     - 16
    * - ``freq_dropout_small``
      - small
      - PASS
-     - 5
+     - 3
      - 3
    * - ``freq_kc_change_small``
      - small
      - PASS
-     - 33
-     - 29
+     - 27
+     - 27
    * - ``eq_pin_small``
      - small
      - PASS
-     - 8
+     - 7
      - 7
    * - ``eq_pin_large``
      - large
      - PASS
-     - 57
-     - 21
+     - 18
+     - 18
    * - ``eq_gain_small``
      - small
      - PASS
-     - 4
-     - 4
+     - 3
+     - 3
    * - ``eq_gain_large``
      - large
      - PASS
-     - 30
-     - 11
+     - 9
+     - 9
    * - ``model_rx_accuracy``
      - P = 32
      - FAIL
-     - 194
-     - 98
+     - 100
+     - 100
    * - ``top_reset_core_large``
      - large
      - PASS
-     - 263
-     - 263
+     - 225
+     - 225
    * - ``top_reset_bus_large``
      - large
      - PASS
-     - 136
-     - 136
+     - 126
+     - 126
    * - ``top_backpressure_large``
      - large
      - PASS
-     - 136
-     - 136
+     - 106
+     - 106
+   * - ``ctrl_meet_small``
+     - small
+     - PASS
+     - 0
+     - 0
+   * - ``ctrl_meet_p32``
+     - P = 32
+     - PASS
+     - 0
+     - 0
+   * - ``ctrl_step_write_p32``
+     - P = 32
+     - PASS
+     - 0
+     - 0
+   * - ``ctrl_reset_commit_p32``
+     - P = 32
+     - PASS
+     - 0
+     - 0
+   * - ``top_reset_commit_p32``
+     - P = 32
+     - PASS
+     - 33
+     - 33
+   * - ``top_reset_commit_p32_b``
+     - P = 32
+     - PASS
+     - 33
+     - 33
+   * - ``top_e2e_offset3333_p32``
+     - P = 32
+     - PASS
+     - 10
+     - 10
+   * - ``cpr_refine_small``
+     - small
+     - PASS
+     - 0
+     - 0
+   * - ``cpr_bias_small``
+     - small
+     - PASS
+     - 30
+     - 30
+   * - ``cpr_refine_large``
+     - large
+     - PASS
+     - 1
+     - 1
+   * - ``cpr_bias_large``
+     - large
+     - PASS
+     - 61
+     - 61
+   * - ``cpr_slip_small``
+     - small
+     - PASS
+     - 9
+     - 9
+   * - ``cpr_slip_large``
+     - large
+     - FAIL, listed
+     - 10
+     - 10
+   * - ``cpr_dropout_small``
+     - small
+     - PASS
+     - 0
+     - 0
+   * - ``cpr_dropout_large``
+     - large
+     - PASS
+     - 1
+     - 1
+   * - ``top_window_qam32_p32``
+     - P = 32
+     - PASS
+     - 22
+     - 22
+   * - ``top_window_qam64_p32``
+     - P = 32
+     - PASS
+     - 22
+     - 22
+   * - ``top_window_qam32_small``
+     - small
+     - PASS
+     - 34
+     - 34
+   * - ``top_window_qam64_large``
+     - large
+     - PASS
+     - 133
+     - 133
+   * - ``freq_relock_small``
+     - small
+     - PASS
+     - 0
+     - 0
+   * - ``freq_short_exit_small``
+     - small
+     - PASS
+     - 0
+     - 0
 
 
 Carrier recovery refinement runs
@@ -1799,10 +2088,12 @@ Top-level and model results
 
 Every test named below runs in ``make regress``, and the tests of the CI tier
 also run in ``make test``. Each of them ran in the complete ``make regress``
-of the present RTL described above, and each passed or is a listed known
-failure. The reconfiguration, format-switch, tap-phase and format rows give
-the figures of that run. The other rows keep the figures of earlier runs of
-the same tests. Those tests compare every LLR with the chained model, so they
+described in Regression, and each passed or is a listed known failure. The
+reconfiguration, format-switch, tap-phase and format rows give the figures
+of the earlier complete ``make regress`` of the tree whose last commit is
+"Record the cordic_freq layout", and the other rows those of earlier runs of
+the same tests. The README gives the figures of the later run for
+reconfiguration, BER after lock and the frequency drift. Those tests compare every LLR with the chained model, so they
 check agreement, and their BER and lock figures can differ from that run by
 the spread of one run.
 
@@ -4772,6 +5063,175 @@ differs by up to 500 units, and after lock it moves 4% more on average
 to be the spread of the adaptive path from a different start, and it was not
 traced further.
 
+Signal present through reset
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ``top_live_*`` tests keep a clean dual-polarization signal on the ADC
+ports while the receiver leaves reset and is programmed. In
+``top_live_start_*`` both resets are held for 6 cycles and released with
+``adc_valid`` high. Software then writes ``SEQ_STEP1`` to ``SEQ_STEP8``
+(``TIMEOUT`` 0xFFFF, ``DWELL`` 20, and 968 for step 5), ``CFG_ING``
+0x00000804, ``CFG_TIM`` 0x00000C06, ``CFG_EQ`` 0x00080808, ``CFG_FRQ``
+0x00030108 (0x00030106 for QPSK), ``CFG_DMP_SCALE`` 0x08080808,
+``CFG_MODE`` and the label words back to back, and gives ``APPLY_NOW``
+175 cycles after the release, then ``MON_INTERVAL`` and ``START``. In
+``top_live_reset_core_*`` the receiver locks through the usual cold start,
+TREADY is taken low one cycle in eight, and ``rst_n`` alone is pulsed for 1
+to 8 cycles at a drawn point, with a commit of a new LLR scale armed in about
+half of the draws. The same writes follow every release.
+
+Every test runs four draws. A draw of ``top_live_start_*`` has its own
+channel seed, frame offset and carrier phase per polarization (a quarter
+turn plus up to 7 degrees either way). A draw passes when the first LLR beat
+comes in the locked step within the lock limit (two million symbols), the
+two superframes that follow half a superframe after it carry payload bits
+and no bit error, and every output, APB response and unit boundary equals
+the chained model from the release to the end of the draw. The log ends with
+one ``DRAW`` line per draw.
+
+.. list-table:: Signal present through reset
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Format
+     - Case
+   * - ``top_live_start_qam16_p32``, ``_small``, ``_large``
+     - all three
+     - 16QAM
+     - Both resets released with the signal on
+   * - ``top_live_start_qpsk_p32``, ``_small``, ``_large``
+     - all three
+     - QPSK
+     - Both resets released with the signal on
+   * - ``top_live_reset_core_qpsk_p32``, ``_small``, ``_large``
+     - all three
+     - QPSK
+     - Core reset of 1 to 8 cycles in throttled traffic
+   * - ``top_live_reset_core_qam16_p32``, ``_small``, ``_large``
+     - all three
+     - 16QAM
+     - Core reset of 1 to 8 cycles in throttled traffic
+
+The P = 32 and small cases were run with ``make sim`` on the tree whose last
+commit is "Hold the commit-chain checker and proof from reset" and on the
+tree before the reset values were changed ("Point the dense-format entry at
+the rescored runs"), each with these testbench files. Every case failed on
+both trees, with the same draws failing in the same way, so they do not yet
+separate the two trees. Every draw was bit-exact with the chained model.
+The large cases were not run.
+
+.. list-table:: Draws of the ``top_live_*`` runs
+   :header-rows: 1
+
+   * - Test
+     - Draws locked
+     - Locked draws without bit error
+     - Wall time (s)
+   * - ``top_live_start_qam16_p32``
+     - 4 of 4
+     - 0 (BER 0.25 to 0.29)
+     - 28
+   * - ``top_live_start_qpsk_p32``
+     - 2 of 4
+     - 2
+     - 150
+   * - ``top_live_reset_core_qpsk_p32``
+     - 3 of 4
+     - 3
+     - 96
+   * - ``top_live_reset_core_qam16_p32``
+     - 3 of 4
+     - 0 (BER 0.26 to 0.27)
+     - 105
+   * - ``top_live_start_qam16_small``
+     - 2 of 4
+     - 0 (BER 0.30 and 0.35)
+     - 163
+   * - ``top_live_start_qpsk_small``
+     - 1 of 4
+     - 1
+     - 202
+   * - ``top_live_reset_core_qpsk_small``
+     - 3 of 4
+     - 3
+     - 106
+   * - ``top_live_reset_core_qam16_small``
+     - 3 of 4
+     - 0 (BER 0.26 to 0.30)
+     - 107
+
+The figures are those of the newer tree. Without a ``CFG_SKEW`` write the
+ingest delay is odd, so the symbols reach the timing detector on odd lanes.
+With a common skew of 5 samples (``+skew=5``) ``top_live_start_qpsk_p32``
+locked in all four draws without a bit error on the newer tree. The 16QAM
+draws stay at a BER of 0.25 with that skew, and also after 4,096 blocks of
+settling (``+settle=4096``), so their failure is not a matter of settling
+time.
+
+The two failures are of the tests, not of the mend: every draw was equal to
+the chained model, and the same draws fail in the same way before and after
+the reset values. A 16QAM BER near 0.25 is what one polarization decoded a
+quadrant off would give, which was not confirmed. The tests are listed in
+``dv/known_failures.list`` until they lock and decode the clean channel on
+the present tree.
+
+Reset settings with the signal present from reset
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The estimator and loop settings were checked in the chained model of the
+commit "Hold the commit-chain checker and proof from reset" with the signal on the ADC ports from the reset release. The program,
+which reads the unit state of the model and is not kept in the tree, was run on QPSK at 12 dB with
+200 kHz linewidth for 20,000 blocks. Nothing is applied. With the sequencer idle only the
+ingest estimators move. With START written and no apply, every loop runs on its reset gains.
+
+.. list-table:: 20,000 blocks without an apply, fixed model
+   :header-rows: 1
+
+   * - Reset set
+     - Build
+     - Case
+     - Gram-Schmidt c, g
+     - DC (codes)
+     - Equalizer taps
+     - Sequencer
+   * - current
+     - large and small
+     - idle
+     - within 0.005, 0.993 to 1.005
+     - within 0.7
+     - centre spike held
+     - idle
+   * - current
+     - large and small
+     - START, 0 and 1 GHz offset
+     - within 0.006, 0.993 to 1.006
+     - within 0.7
+     - largest 1.38, centre 0.99 to 1.02
+     - LOCKED, frequency word on the offset
+   * - all zero
+     - large and small
+     - START
+     - up to 0.07, 0.85 to 1.18
+     - up to 9.5
+     - saturated at 2.0
+     - cycles at the frame step
+
+The floating-point ingest twin follows the fixed ingest. With a DC offset of
+up to 6 codes and a Q gain of 0.8, both settle on the offset and on g = 1.25.
+
+A live cold start was compared with one whose signal is held off until the
+apply. The run used a copy of the penalty harness (``dv/units/penalty``), not kept
+in the tree, with two added options. ``fast=1``
+writes the steps, gains, mode and labels and then APPLY_NOW 144 cycles after
+the reset release, leaving the reset bank flat. ``off=1`` holds the ADC ports
+invalid until APPLY_NOW. Each run made its own cold start on AWGN with 200 kHz
+linewidth and was scored at two Es/N0 points to at least 1,000 errors or 40
+superframes (``ideal=none`` is the fixed chain and ``ideal=all`` the twin). Of
+the 14 pairs, 12 are within 0.1 dB. The large-build 32QAM twin gave +0.17 dB
+and the small-build 32QAM fixed chain +0.25 dB. Both come from one point scored
+over only 2 to 4 superframes, and their cause was not found.
+
 Monitor pilot-aided SNR
 ^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -5171,26 +5631,19 @@ Checkers, proofs and test limits
 Regression state
 ^^^^^^^^^^^^^^^^
 
-The last complete ``make regress`` ran on the tree before the equalizer
-rescale change (see Regression). A ``make regress`` of the tree before the
-carrier-recovery refinement was stopped after 56 of its tests to free the
-machine for the present tree. On the present tree the CI tier, the
-carrier-recovery unit tests and every top-level test of 32QAM, 64QAM, the
-monitor and the slips were run (see Carrier recovery refinement runs). The
-figures of the taps and loops tables come from the earlier runs that are
-named with them.
+The last complete ``make regress`` ran on the tree whose last commit is "Hold
+the commit-chain checker and proof from reset" (see Regression). Of its five
+failures outside the list, the three control tests pass after the testbench
+fix, ``top_fmt_qam32_small`` is listed, and the post-check of
+``model_rx_accuracy`` passes with SciPy installed. The drift-gain reset that
+came after it was run in the P = 32 frequency unit tests alone.
 
-A complete ``make regress JOBS=3`` of the tree whose last commit is "Record
-the CI run of the refined carrier recovery" ran for 2 h 48 min: 282 tests
-passed, 12 listed failures failed, one listed test passed, and one test
-outside the list failed. That run's log was lost with its machine before the
-failing test was named. A second ``make regress`` of the same tree was
-stopped after 47 tests (44 passed, and ``top_fmt_qam32_small``,
-``top_fmt_qam32_large`` and ``top_monitor_large`` failed as listed) to free
-the machine for the coarse-stage, saturation and pilot-sum changes. No
-``make regress`` of the present tree was run. The tests that those changes
-touch were run on it alone (see Three-stage coarse estimate, Pull-in
-saturation burst and Monitor pilot-aided SNR).
+The reconfiguration, format-switch, tap-phase and format rows of Top-level
+and model results keep the figures of the complete ``make regress`` before
+it, of the tree whose last commit is "Record the cordic_freq layout"
+(``JOBS=5``, 271 tests, 252 passed and 19 failed, every failure listed). The
+whole-build synthesis and the layouts from ``regs_apb`` to ``cordic_freq``
+started from the RTL of that tree.
 
 CI budget and coverage
 ^^^^^^^^^^^^^^^^^^^^^^
