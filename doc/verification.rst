@@ -5119,7 +5119,6 @@ tree before the reset values were changed ("Point the dense-format entry at
 the rescored runs"), each with these testbench files. Every case failed on
 both trees, with the same draws failing in the same way, so they do not yet
 separate the two trees. Every draw was bit-exact with the chained model.
-The large cases were not run.
 
 .. list-table:: Draws of the ``top_live_*`` runs
    :header-rows: 1
@@ -5160,8 +5159,27 @@ The large cases were not run.
      - 3 of 4
      - 0 (BER 0.26 to 0.30)
      - 107
+   * - ``top_live_start_qam16_large``
+     - 2 of 4
+     - 0 (BER 0.33)
+     - 363
+   * - ``top_live_start_qpsk_large``
+     - 3 of 4
+     - 1 (3 and 41 bits wrong in the others)
+     - 168
+   * - ``top_live_reset_core_qpsk_large``
+     - 1 of 4
+     - 1
+     - 689
+   * - ``top_live_reset_core_qam16_large``
+     - 1 of 4
+     - 0 (BER 0.27)
+     - 776
 
-The figures are those of the newer tree. Without a ``CFG_SKEW`` write the
+The figures are those of the newer tree. The large cases were run with
+``make sim`` on the tree whose last commit is "List top_fmt_qam32_small with
+its spread over ten channel seeds", with the testbench files as committed,
+and on that tree only. Without a ``CFG_SKEW`` write the
 ingest delay is odd, so the symbols reach the timing detector on odd lanes.
 With a common skew of 5 samples (``+skew=5``) ``top_live_start_qpsk_p32``
 locked in all four draws without a bit error on the newer tree. The 16QAM
@@ -5171,10 +5189,24 @@ time.
 
 The two failures are of the tests, not of the mend: every draw was equal to
 the chained model, and the same draws fail in the same way before and after
-the reset values. A 16QAM BER near 0.25 is what one polarization decoded a
-quadrant off would give, which was not confirmed. The tests are listed in
-``dv/known_failures.list`` until they lock and decode the clean channel on
-the present tree.
+the reset values. The 16QAM draws fail because the tests give the CMA step
+(``SEQ_STEP3``) a dwell of 20 cycles, so RDE starts from taps that have not
+converged. With the 5-sample skew and a CMA dwell of 1,000 cycles,
+``top_live_start_qam16_p32`` passed all four draws on both trees, as did
+``program_receiver``'s settings in a single draw, while a changed channel
+phase, a flat bank written, an LLR scale of 16, an APPLY_NOW 2,000 cycles
+later and a longer RDE or timing step left the BER at 0.25 (``make sim`` with
+test-only plusargs on a copy of the tree).
+
+The tests also cannot separate the trees at the test channel's ADC loading.
+At the default ADC gain of 64 the quadrature power per block is about 4,100
+(QPSK) and 4,300 (16QAM), which gives the g loop a gain of about 0.065 at
+shift 0, far inside its limit of 0.165. The limit is reached at a gain of
+about 104. At 112 (``adc_gain`` 1.12 times the default), with ``CFG_ING``
+left at its reset value, one QPSK draw (seed 9120) locked with a BER of
+7.6e-3 before the reset values and without error after them, while 16QAM at
+that loading clips and fails on both trees. The tests are listed in
+``dv/known_failures.list`` until they carry these changes.
 
 Reset settings with the signal present from reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -5648,19 +5680,22 @@ started from the RTL of that tree.
 CI budget and coverage
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The clean ``.ci/run`` of the present tree took 28 min 11 s on 8 cores and
-7,653 processor seconds, which is 70% of the budget of 11,000, with a peak of
-5.3 GB. An earlier run of the same tree failed in its mutant step, because four
-copies rebuilt the frequency testbench at once and each build took 11 GB,
-so the out-of-memory killer stopped two of them. The field reads of that
-testbench are now kept out of line, which cuts its build to 4.2 GB. The run
-before the coarse stages took 32 min 31 s and 8,397 processor seconds, over
-the half hour aimed at, because coverage adds about 60% to the builds and
-runs of the tier. The present run is inside the half hour. The tier passed 52
-tests with ``top_acquire_burst_p32`` failing as listed, coverage reached
-99.6% of 2,690 lines and 99.0% of 1,133 branches with every cover point, and
-the mutant step killed 34 rows and skipped 6 proved equivalent. No two-core
-run of the present tree was made, so its two-core wall time is not measured.
+The clean ``.ci/run`` of the tree whose last commit is "Record the complete
+regress, the regs layouts and the gate runs of the mended tree", with an
+empty HOME, took 31 min 43 s on 8 cores shared with two other simulations
+and 7,700 processor seconds (6,997 user and 703 system), which is 70% of the
+budget of 11,000, with a peak of 5.3 GB. The tier passed 52 tests with
+``top_acquire_burst_p32`` failing as listed, coverage reached 99.5% of 2,690
+lines and 98.9% of 1,133 branches with all 124 cover points, and the mutant
+step killed 34 rows and found 6 equivalent. The run is over the half hour
+aimed at because other simulations shared the cores. The run of the tree
+before the reset values took 28 min 11 s and 7,653 processor seconds. Four
+mutant copies that rebuilt the frequency testbench at once took 11 GB
+each, so its field reads are kept out of line, which cuts that build to
+4.2 GB. The run before the coarse stages took 32 min 31 s and 8,397
+processor seconds, because coverage adds about 60% to the builds and runs of
+the tier. No two-core run of the present tree was made, so its two-core wall
+time is not measured.
 
 The last two-core run, described under Simulation build, took 10,808
 processor seconds and 1 h 37 min 22 s against 11,000 and 100 minutes, on a
