@@ -274,13 +274,15 @@ static void build_filter(msl_channel_t *ch) {
   double dispersion = ch->cfg.cd_ps_nm * 1e-3;
   double *re = ch->work_re, *im = ch->work_im;
 
-  /* Frequency response: root-raised-cosine at T = 2 samples times fibre dispersion */
+  /* Frequency response: root-raised-cosine at T = 2 samples, or flat for unshaped symbols,
+     times fibre dispersion */
   for (k = 0; k < FILTER_FFT; k++) {
     double f = (double)k / FILTER_FFT;
     double af, shape, phase;
     if (f >= 0.5) f -= 1.0;
     af = fabs(f);
-    if (af <= (1.0 - beta) / 4.0) shape = 2.0;
+    if (ch->cfg.unshaped) shape = 1.0;
+    else if (af <= (1.0 - beta) / 4.0) shape = 2.0;
     else if (af <= (1.0 + beta) / 4.0)
       shape = 1.0 + cos(M_PI * 2.0 / beta * (af - (1.0 - beta) / 4.0));
     else
@@ -387,6 +389,9 @@ int msl_channel_set(msl_channel_t *ch, const char *name, double value) {
   else if (!strcmp(name, "frame_on")) c->frame_on = (int)value;
   else if (!strcmp(name, "cd_ps_nm")) {
     c->cd_ps_nm = value;
+    build_filter(ch);
+  } else if (!strcmp(name, "unshaped")) {
+    c->unshaped = (int)value;
     build_filter(ch);
   } else if (!strcmp(name, "pol_theta")) c->pol_theta = value;
   else if (!strcmp(name, "pol_phase")) c->pol_phase = value;

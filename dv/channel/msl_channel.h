@@ -36,6 +36,7 @@ typedef struct {
   double symbol_rate;
   double wavelength_nm;
   double rolloff;
+  int unshaped;
   double cd_ps_nm;
   double pol_theta;
   double pol_phase;
@@ -93,7 +94,9 @@ void msl_channel_destroy(msl_channel_t *channel);
 
 /* Change a setting by name, returns 0 or -1 for an unknown name or a full slip list.
    Setting slip_turn to q (1 to 3) schedules a phase step of q quadrants at symbol slip_at of
-   the polarizations in slip_pols (bit 0 X, bit 1 Y). x_carrier_phase (rad) turns the
+   the polarizations in slip_pols (bit 0 X, bit 1 Y). unshaped = 1 sends each symbol as one
+   field sample with zero between symbols instead of through the root-raised-cosine filter
+   (the same mean power per sample). x_carrier_phase (rad) turns the
    transmitted X polarization by a static phase. y_carrier_phase (rad) and y_carrier_hz
    turn the transmitted Y polarization against X by a static phase and a phase ramp. */
 int msl_channel_set(msl_channel_t *channel, const char *name, double value);

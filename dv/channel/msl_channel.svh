@@ -10,7 +10,8 @@
 // signal_on, burst_block, burst_blocks, burst_gain (ADC blocks with the gain raised),
 // pilot_error_every, pilot_error_pols (every n-th pilot sent with its in-phase sign inverted),
 // slip_at, slip_pols, slip_turn (a step of slip_turn quadrants at symbol slip_at),
-// x_carrier_phase (sent X polarization turned by a phase in rad), y_carrier_phase, y_carrier_hz
+// unshaped (1 sends each symbol as one sample with zero between symbols, no root-raised-cosine
+// filter), x_carrier_phase (sent X polarization turned by a phase in rad), y_carrier_phase, y_carrier_hz
 // (sent Y polarization turned against X by a phase in rad and a frequency)
 import "DPI-C" function chandle msl_channel_new(input int p, input int seed);
 import "DPI-C" function int msl_channel_set_param(input chandle h, input string name,

@@ -371,10 +371,11 @@ int tb_ber_beat(void *handle, long long cycle, int held, const svOpenArrayHandle
   beat.held = held;
   msl_dpi_get_ints(tdata_words, (int *)beat.tdata, MSL_TDATA_WORDS_MAX);
   msl_dpi_get_ints(tuser_words, (int *)beat.tuser, MSL_TUSER_WORDS_MAX);
-  /* Count a superframe at its start or, when the start was dropped, at the block index wrap */
+  /* Count a superframe at its start or, when the start was dropped, at the block index wrap,
+     also the first one after a restart */
   bidx = beat_field(ber, beat.tuser, 2, MSL_W_BIDX);
   if (beat_field(ber, beat.tuser, 2 + MSL_W_BIDX, 1) ||
-      (ber->rx_sf >= 0 && bidx <= ber->rx_last_bidx))
+      (ber->rx_last_bidx >= 0 && bidx <= ber->rx_last_bidx))
     ber->rx_sf++;
   ber->rx_last_bidx = bidx;
   beat.rx_sf = ber->rx_sf;

@@ -415,8 +415,8 @@ module tb_top;
         for (int f = 0; f < FIELDS; f++) probe_compare(f);
     end
 
-    // Stream rules: a held beat stays unchanged, the gap flag follows a drop
-    if (compare_on && prev_tvalid && !prev_tready) begin
+    // Stream rules: a held beat stays unchanged outside the core reset, the gap flag follows a drop
+    if (compare_on && u_dut.core_rst_n && prev_tvalid && !prev_tready) begin
       if (!m_axis_tvalid || m_axis_tdata != prev_tdata || m_axis_tuser != prev_tuser ||
           m_axis_tlast != prev_tlast) begin
         held_violations++;

@@ -13,6 +13,10 @@ localparam int LIVE_A_CODE = 2;
 localparam int LIVE_JUDGED_SUPERFRAMES = 2;
 localparam real LIVE_PHASE_SPREAD_DEG = 7.0;
 
+// Outer level of the unshaped channel in ADC codes, before the carrier phase. The 16QAM points
+// sit at +-32 and +-96 codes and the QPSK points at +-96.
+localparam real LIVE_UNSHAPED_PEAK = 96.0;
+
 // Sink that takes TREADY low one cycle in eight
 bit     live_throttle = 1'b0;
 
@@ -55,6 +59,22 @@ task automatic live_mark_release();
   live_disagreements_mark = live_disagreements();
 endtask
 
+// Take both resets low on a falling edge
+task automatic live_hold_resets();
+  @(negedge clk);
+  rst_n = 1'b0;
+  apb_rst_n = 1'b0;
+endtask
+
+// Release both resets 6 cycles later and mark the release
+task automatic live_release_resets();
+  repeat (6) @(negedge clk);
+  compare_on = 1'b1;
+  rst_n = 1'b1;
+  apb_rst_n = 1'b1;
+  live_mark_release();
+endtask
+
 // Next number of the draw stream, uniform in 0 to range - 1
 function automatic int live_random(input int range);
   live_random_state = live_random_state * 64'd6364136223846793005 + 64'd1442695040888963407;
@@ -74,37 +94,50 @@ function automatic string live_format_name(input int format);
   return "16QAM";
 endfunction
 
-// Clean channel of one draw with its own seed, frame offset and carrier phases
+// Clean channel of one draw with its own seed, frame offset and carrier phases. With
+// +unshaped the symbols sit alone on the even samples with the outer level at LIVE_UNSHAPED_PEAK.
 task automatic live_channel(input int format, input int draw_seed, input int start_symbol);
-  real phase_x, phase_y;
+  real phase_x, phase_y, gain;
+  string shape;
   if (channel != null) msl_channel_free(channel);
   channel = msl_channel_new(P, draw_seed);
   if (channel == null) finish(1'b0, "channel generator unavailable");
   live_random_state = longint'(draw_seed);
   phase_x = live_phase();
   phase_y = live_phase();
+  shape = "root-raised-cosine at the default loading";
+  if ($test$plusargs("unshaped")) begin
+    // Scale the outer coordinate of the unit-energy constellation, 1/sqrt(2) or 3/sqrt(10)
+    gain = LIVE_UNSHAPED_PEAK * (format == 0 ? $sqrt(2.0) : $sqrt(10.0) / 3.0);
+    channel_set(channel, "unshaped", 1.0);
+    channel_set(channel, "adc_gain", gain);
+    shape = $sformatf("unshaped at %.2f codes per unit amplitude", gain);
+  end
   channel_set(channel, "start_symbol", real'(start_symbol));
   channel_set(channel, "format", real'(format));
   channel_set(channel, "x_carrier_phase", phase_x);
   channel_set(channel, "y_carrier_phase", phase_y);
-  $display("[%0d] channel seed %0d: clean %s, frame offset %0d symbols, carrier phase X %.2f and Y %.2f degrees",
-           cycle, draw_seed, live_format_name(format), start_symbol,
+  $display("[%0d] channel seed %0d: clean %s, %s, frame offset %0d symbols, carrier phase X %.2f and Y %.2f degrees",
+           cycle, draw_seed, live_format_name(format), shape, start_symbol,
            phase_x * 180.0 / 3.14159265358979, phase_y * 180.0 / 3.14159265358979);
 endtask
 
 // Step gains and settings back to back, then apply, monitor interval and start. The frequency
-// unit averages over more blocks while a dense format is acquired.
-task automatic live_program(input int format, input int frq_dwell);
+// unit averages over more blocks while a dense format is acquired. With signal_at_apply the
+// ADC ports stay invalid until the APPLY_NOW access.
+task automatic live_program(input int format, input int frq_dwell, input bit signal_at_apply = 1'b0);
   int timing, equalizer, llr_scale, skew;
   if (!$value$plusargs("cfg_tim=%h", timing)) timing = LIVE_CFG_TIM;
   if (!$value$plusargs("cfg_eq=%h", equalizer)) equalizer = LIVE_CFG_EQ;
   if (!$value$plusargs("llr_scale=%d", llr_scale)) llr_scale = LIVE_LLR_SCALE;
+  if (!$value$plusargs("skew=%d", skew)) skew = ING_SKEW;
   for (int n = 1; n <= 8; n++)
     apb_write(tb_reg("SEQ_STEP1") + 4 * (n - 1),
               (n == 5 ? frq_dwell : LIVE_DWELL) | (LIVE_TIMEOUT << 16));
   apb_write(tb_reg("CFG_ING"), LIVE_CFG_ING);
-  if ($value$plusargs("skew=%d", skew))
-    for (int k = 0; k < 4; k++) apb_write(tb_reg("CFG_SKEW0") + 4 * k, skew * 64);
+
+  // The common skew of program_receiver, which puts the symbol centres on even lanes
+  for (int k = 0; k < 4; k++) apb_write(tb_reg("CFG_SKEW0") + 4 * k, skew * 64);
   apb_write(tb_reg("CFG_TIM"), timing);
   apb_write(tb_reg("CFG_EQ"), equalizer);
   apb_write(tb_reg("CFG_FRQ"), format_acquire_kc(format) | (LIVE_FRQ_KP << 8) | (LIVE_FRQ_KI << 16));
@@ -116,6 +149,7 @@ task automatic live_program(input int format, input int frq_dwell);
   // Take the access cycle of the command, two cycles before its response
   apb_write(tb_reg("CMD"), tb_reg("CMD_APPLY_NOW"));
   live_apply = cycle - 2;
+  if (signal_at_apply) channel_on = 1'b1;
   $display("[%0d] APPLY_NOW accessed %0d cycles after the reset release", cycle,
            live_apply - live_release);
 
@@ -205,7 +239,7 @@ task automatic live_judge(input string what, input longint limit);
   disagreements = live_disagreements() - live_disagreements_mark;
   if (reason == "" && disagreements != 0)
     reason = $sformatf("%0d disagreements with the model", disagreements);
-  else if (reason == "" && (compared < cycle - live_release - 1 || probed == 0))
+  else if (reason == "" && (compared < cycle - live_release || probed == 0))
     reason = $sformatf("model compared in %0d cycles and unit boundaries in %0d of %0d", compared,
                        probed, cycle - live_release + 1);
   $display("[%0d] %s: lock after %0d cycles, %0d wrong payload bits in %0d (BER %.2e), outputs compared in %0d cycles and unit boundaries in %0d, %0d disagreements with the model",
@@ -232,35 +266,34 @@ task automatic live_finish();
   finish(reason == "", reason);
 endtask
 
-// Cold start with the signal on the ADC ports from the cycle after the release of both resets
+// Cold start with the signal on the ADC ports from the cycle after the release of both resets,
+// or with +held_off from the APPLY_NOW access
 task automatic run_live_start();
   string format_name;
   int format, draws, frq_dwell;
+  bit held_off;
   if (!$value$plusargs("format=%s", format_name)) format_name = "qam16";
   if (!$value$plusargs("draws=%d", draws)) draws = 4;
   if (!$value$plusargs("frq_dwell=%d", frq_dwell)) frq_dwell = LIVE_FRQ_DWELL;
   format = format_code(format_name);
   if (format != 0 && format != 1) finish(1'b0, {"live start runs QPSK or 16QAM, not ", format_name});
+  held_off = $test$plusargs("held_off");
 
   for (int draw = 0; draw < draws; draw++) begin
     // Hold both resets while the next draw's channel takes over the ADC ports
-    @(negedge clk);
-    rst_n = 1'b0;
-    apb_rst_n = 1'b0;
-    channel_on = 1'b1;
+    live_hold_resets();
+    channel_on = !held_off;
+    if (held_off) adc_valid = 1'b0;
     live_channel(format, seed + draw, (sf_offset + 2741 * draw) % (BLOCKS_PER_SF * P));
     ber = tb_ber_new(P);
     if (ber == null) finish(1'b0, "bit counter unavailable");
-    repeat (6) @(negedge clk);
-    compare_on = 1'b1;
-    rst_n = 1'b1;
-    apb_rst_n = 1'b1;
-    live_mark_release();
-    $display("[%0d] draw %0d: both resets released with the signal on", cycle, draw);
+    live_release_resets();
+    $display("[%0d] draw %0d: both resets released with the signal %s", cycle, draw,
+             held_off ? "held off until APPLY_NOW" : "on");
 
     // Program once the core group serves the bus
     repeat (4) @(posedge clk);
-    live_program(format, frq_dwell);
+    live_program(format, frq_dwell, held_off);
     live_judge($sformatf("draw %0d, seed %0d", draw, seed + draw), FORMAT_LOCK_LIMIT);
   end
   live_finish();
@@ -277,11 +310,12 @@ task automatic run_live_reset_core();
   format = format_code(format_name);
   if (format != 0 && format != 1) finish(1'b0, {"live reset runs QPSK or 16QAM, not ", format_name});
 
-  // Lock through the usual cold start, then throttle the sink
+  // Lock through the same writes with the signal held off until the apply, then throttle the sink
   live_channel(format, seed, sf_offset);
-  channel_on = 1'b1;
-  reset_all();
-  program_receiver(format, 0.0, 0.0, format_acquire_kc(format));
+  live_hold_resets();
+  live_release_resets();
+  repeat (4) @(posedge clk);
+  live_program(format, frq_dwell, 1'b1);
   wait_lock(FORMAT_LOCK_LIMIT);
   live_throttle = 1'b1;
   repeat (BLOCKS_PER_SF) @(posedge clk);
