@@ -449,9 +449,12 @@ model.
        uses.
      - ``msl_commit_chain_chk`` and the ``msl_chain`` proof, which check
        every unit's active settings against the staging reset set from the
-       first cycle after reset. ``top_live_start_*`` and
-       ``top_live_reset_core_*`` replay the failing case but fail on the
-       trees before and after the fix alike (a known issue).
+       first cycle after reset. The ``top_live_unshaped_*`` tests in all
+       three builds replay both cases, 16QAM and QPSK, and fail on the tree
+       before the fix. After it every draw passes except one QPSK draw of
+       four in three of them (a known issue).
+       ``top_live_unshaped_start_qam16_p32`` and
+       ``top_live_unshaped_start_qpsk_p32`` run in the CI tier.
    * - Software applies without writing ``CFG_ING``, so ``DC_SHIFT`` stays
        at its reset value of 0. Each block then has the mean of a single
        earlier block subtracted, which adds noise 21 dB below the signal in

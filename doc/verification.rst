@@ -297,44 +297,20 @@ the large build in 202 s.
 Regression
 ----------
 
-``make regress JOBS=4`` ran to the end on the tree whose last commit is "Hold
-the commit-chain checker and proof from reset", on an 8-core machine where two
-layouts, a gate-level run and four other simulation jobs kept the load at 5 to
-10. It took 1 h 24 min of wall time and 17,065 processor seconds (16,671 user
-and 394 system). The 41 testbench builds, two at a time with two compile jobs
-each, and their FFT libraries took 4,237 of them, and the runs took 12,805. Of
-the 325 tests, 311 passed and 14 failed. Nine of the failures are in
-``dv/known_failures.list``, and the listed ``top_reconfig_minus_small`` passed
-with a bank ratio of 1.471.
-
-Five tests outside the list failed:
-
-- ``ctrl_commit``, ``ctrl_commit_small`` and ``ctrl_reset_core`` read
-  ``STG_TIM`` or ``CFG_TIM`` after reset and expected zero, the reset value
-  before ``CFG_TIM`` reset to KP 2. The control testbench now takes the reset
-  value from the register header, and all 21 ``ctrl`` tests pass with ``make
-  sim`` after that fix.
-- ``top_fmt_qam32_small`` ended 1.68 dB from theory against its bound of
-  1.60 dB. It is now in the list and is measured in Small-build 32QAM at the
-  formats operating point.
-- ``model_rx_accuracy`` passed its simulation, but its post-check
-  ``dv/units/model_rx/ber_theory.py`` could not import SciPy, which the
-  machine's ``python3`` lacked. ``.ci/run`` installs ``python3-scipy`` and uses
-  ``/usr/bin/python3``. With that package installed, the same post-check on the
-  same ``sim.log`` passed for every format of both builds.
-
-The present tree differs from that run in the control testbench fix above,
-in the frequency loop and in the twelve ``top_live_*`` tests, which are
-listed (see Signal present through reset). The drift shift of
-``msl_freq_track`` resets to 8, the shift of the reset KI of 3, where it
-reset to 2 in that run, and the checker property ``a_drift_gain`` holds it to
-the active KI once a reset has been seen. The shift matters only before the
-first commit, and the C model already used 8, so a top-level test whose RTL
-ran the hold loop before its first commit would have failed against the model
-in this run. None did. After the change, the 52 frequency unit tests of the
-three builds, ``top_e2e_p32`` and ``top_regs_p32`` passed with ``make sim``,
-``make lint`` passed, and the CI tier ran in ``.ci/run`` (see CI budget and
-coverage).
+``make regress JOBS=6`` ran to the end on the tree whose last commit is "Give
+the live-signal tests an unshaped channel that shows the reset fault", on an
+8-core machine that a ``.ci/run`` shared for 48 minutes. It took 1 h 37 min
+of wall time and 23,193 processor seconds (22,719 user and 474 system). Of
+the 349 tests, 329 passed and 20 failed. Nineteen of the failures are in
+``dv/known_failures.list``, and the listed ``top_reconfig_minus_small``
+passed. The one failure outside the list is the post-check of
+``model_rx_accuracy``, whose simulation passed but whose
+``dv/units/model_rx/ber_theory.py`` could not import SciPy from the
+``python3`` first on this machine's path. With ``/usr/bin/python3``, which
+``.ci/run`` installs SciPy for and uses, the same post-check on the same
+``sim.log`` passed for every format of both builds. The present tree differs
+from that run only in running ``top_live_unshaped_start_qpsk_p32`` in the CI
+tier.
 
 In the table, a test of ``dv/known_failures.list`` is marked listed, and the
 times are those of the simulation alone.
@@ -350,7 +326,7 @@ times are those of the simulation alone.
    * - ``fft_large``
      - large
      - PASS
-     - 1
+     - 2
      - 1
    * - ``fft_p32``
      - P = 32
@@ -360,8 +336,8 @@ times are those of the simulation alone.
    * - ``ctrl_regs``
      - large
      - PASS
-     - 0
-     - 0
+     - 1
+     - 1
    * - ``ctrl_random_p32``
      - P = 32
      - PASS
@@ -380,7 +356,7 @@ times are those of the simulation alone.
    * - ``freq_random_p32``
      - P = 32
      - PASS
-     - 3
+     - 2
      - 2
    * - ``eq_snap_p32``
      - P = 32
@@ -390,17 +366,17 @@ times are those of the simulation alone.
    * - ``eq_random_p32``
      - P = 32
      - PASS
-     - 12
-     - 12
+     - 13
+     - 13
    * - ``timing_p32``
      - P = 32
      - PASS
-     - 0
-     - 0
+     - 1
+     - 1
    * - ``model_self_test``
      - P = 32
      - PASS
-     - 15
+     - 14
      - 14
    * - ``model_symbol_self_test``
      - P = 32
@@ -410,13 +386,13 @@ times are those of the simulation alone.
    * - ``top_e2e_small``
      - small
      - PASS
-     - 23
-     - 23
+     - 25
+     - 25
    * - ``top_e2e_large``
      - large
      - PASS
-     - 130
-     - 121
+     - 389
+     - 163
    * - ``frame_p32``
      - P = 32
      - PASS
@@ -425,7 +401,7 @@ times are those of the simulation alone.
    * - ``frame_small``
      - small
      - PASS
-     - 2
+     - 4
      - 2
    * - ``cpr_random_p32``
      - P = 32
@@ -445,12 +421,12 @@ times are those of the simulation alone.
    * - ``cpr_bias_p32``
      - P = 32
      - PASS
-     - 16
-     - 16
+     - 19
+     - 18
    * - ``cpr_slip_p32``
      - P = 32
      - PASS
-     - 10
+     - 11
      - 10
    * - ``cpr_dropout_p32``
      - P = 32
@@ -465,8 +441,8 @@ times are those of the simulation alone.
    * - ``cdc_large``
      - large
      - PASS
-     - 10
-     - 10
+     - 17
+     - 13
    * - ``cdc_p32``
      - P = 32
      - PASS
@@ -475,8 +451,8 @@ times are those of the simulation alone.
    * - ``cdc_ted_large``
      - large
      - PASS
-     - 12
-     - 12
+     - 22
+     - 20
    * - ``top_regs_p32``
      - P = 32
      - PASS
@@ -485,28 +461,28 @@ times are those of the simulation alone.
    * - ``top_monitor_p32``
      - P = 32
      - PASS
-     - 59
-     - 59
+     - 62
+     - 60
    * - ``demap_large``
      - large
      - PASS
-     - 57
-     - 57
+     - 66
+     - 60
    * - ``ram_macro``
-     - P = 32 with macros
+     - p32_macros
      - PASS
      - 0
      - 0
    * - ``acquire_large``
      - P = 32
      - PASS
-     - 31
-     - 31
+     - 35
+     - 34
    * - ``top_reset_bus_backpressure_reset_core_large``
      - large
      - PASS
-     - 351
-     - 259
+     - 702
+     - 312
    * - ``top_fmt_qpsk_p32``
      - P = 32
      - PASS
@@ -515,8 +491,8 @@ times are those of the simulation alone.
    * - ``top_acquire_small``
      - small
      - PASS
-     - 32
-     - 32
+     - 41
+     - 33
    * - ``top_acquire_burst_p32``
      - P = 32
      - FAIL, listed
@@ -530,8 +506,8 @@ times are those of the simulation alone.
    * - ``top_slip_switch_p32``
      - P = 32
      - PASS
-     - 12
-     - 12
+     - 13
+     - 13
    * - ``top_loops_exchanged_p32``
      - P = 32
      - PASS
@@ -540,13 +516,13 @@ times are those of the simulation alone.
    * - ``top_reconfig_p32``
      - P = 32
      - PASS
-     - 36
-     - 36
+     - 53
+     - 39
    * - ``top_reconfig_half_p32``
      - P = 32
      - PASS
-     - 35
-     - 35
+     - 66
+     - 41
    * - ``freq_steps_p32``
      - P = 32
      - PASS
@@ -556,7 +532,7 @@ times are those of the simulation alone.
      - P = 32
      - PASS
      - 4
-     - 3
+     - 4
    * - ``freq_dropout_p32``
      - P = 32
      - PASS
@@ -575,8 +551,8 @@ times are those of the simulation alone.
    * - ``demap_p32``
      - P = 32
      - PASS
-     - 32
-     - 32
+     - 34
+     - 34
    * - ``ctrl_meet``
      - large
      - PASS
@@ -605,13 +581,18 @@ times are those of the simulation alone.
    * - ``freq_tainted_pull_p32``
      - P = 32
      - PASS
-     - 1
+     - 0
      - 0
    * - ``freq_tainted_pull_mid_p32``
      - P = 32
      - PASS
-     - 1
      - 0
+     - 0
+   * - ``top_live_unshaped_start_qam16_p32``
+     - P = 32
+     - PASS
+     - 70
+     - 39
    * - ``fft_small``
      - small
      - PASS
@@ -619,7 +600,7 @@ times are those of the simulation alone.
      - 0
    * - ``ctrl_commit``
      - large
-     - FAIL
+     - PASS
      - 0
      - 0
    * - ``ctrl_cd_bank``
@@ -640,11 +621,11 @@ times are those of the simulation alone.
    * - ``ctrl_regs_small``
      - small
      - PASS
-     - 0
+     - 1
      - 0
    * - ``ctrl_commit_small``
      - small
-     - FAIL
+     - PASS
      - 0
      - 0
    * - ``ctrl_monitor``
@@ -654,7 +635,7 @@ times are those of the simulation alone.
      - 0
    * - ``ctrl_reset_core``
      - large
-     - FAIL
+     - PASS
      - 0
      - 0
    * - ``ctrl_reset_bus``
@@ -665,7 +646,7 @@ times are those of the simulation alone.
    * - ``ingest_small``
      - small
      - PASS
-     - 0
+     - 1
      - 0
    * - ``ingest_large``
      - large
@@ -740,7 +721,7 @@ times are those of the simulation alone.
    * - ``freq_random_small``
      - small
      - PASS
-     - 3
+     - 5
      - 3
    * - ``freq_coarse_qpsk_zero_large``
      - large
@@ -755,27 +736,27 @@ times are those of the simulation alone.
    * - ``freq_coarse_qam16_minus_large``
      - large
      - PASS
-     - 3
+     - 4
      - 3
    * - ``freq_coarse_qam16_zero_large``
      - large
      - PASS
-     - 3
+     - 4
      - 3
    * - ``freq_coarse_qam16_plus_large``
      - large
      - PASS
-     - 3
+     - 4
      - 3
    * - ``freq_coarse_qam32_minus_large``
      - large
      - PASS
-     - 3
+     - 4
      - 3
    * - ``freq_coarse_qam32_zero_large``
      - large
      - PASS
-     - 3
+     - 4
      - 3
    * - ``freq_coarse_qam32_plus_large``
      - large
@@ -790,12 +771,12 @@ times are those of the simulation alone.
    * - ``freq_coarse_qam64_zero_large``
      - large
      - PASS
-     - 3
+     - 4
      - 3
    * - ``freq_coarse_qam64_plus_large``
      - large
      - PASS
-     - 3
+     - 4
      - 3
    * - ``freq_coarse_qpsk_minus_small``
      - small
@@ -810,7 +791,7 @@ times are those of the simulation alone.
    * - ``freq_coarse_qam16_minus_small``
      - small
      - PASS
-     - 2
+     - 3
      - 2
    * - ``freq_coarse_qam16_zero_small``
      - small
@@ -825,7 +806,7 @@ times are those of the simulation alone.
    * - ``freq_coarse_qam32_minus_small``
      - small
      - PASS
-     - 2
+     - 3
      - 2
    * - ``freq_coarse_qam32_zero_small``
      - small
@@ -835,7 +816,7 @@ times are those of the simulation alone.
    * - ``freq_coarse_qam32_plus_small``
      - small
      - PASS
-     - 2
+     - 3
      - 2
    * - ``eq_spike_p32``
      - P = 32
@@ -845,8 +826,8 @@ times are those of the simulation alone.
    * - ``eq_cma_p32``
      - P = 32
      - PASS
-     - 11
-     - 11
+     - 13
+     - 13
    * - ``eq_dd_p32``
      - P = 32
      - PASS
@@ -860,62 +841,62 @@ times are those of the simulation alone.
    * - ``eq_spike_small``
      - small
      - PASS
-     - 3
-     - 3
+     - 9
+     - 4
    * - ``eq_snap_small``
      - small
      - PASS
-     - 3
-     - 3
+     - 8
+     - 4
    * - ``eq_cma_small``
      - small
      - PASS
-     - 14
-     - 14
+     - 34
+     - 18
    * - ``eq_dd_small``
      - small
      - PASS
-     - 3
-     - 3
+     - 8
+     - 4
    * - ``eq_random_small``
      - small
      - PASS
-     - 14
-     - 14
+     - 34
+     - 17
    * - ``eq_rings_small``
      - small
      - PASS
-     - 5
-     - 5
+     - 8
+     - 6
    * - ``eq_spike_large``
      - large
      - PASS
-     - 9
-     - 9
+     - 14
+     - 10
    * - ``eq_snap_large``
      - large
      - PASS
-     - 9
-     - 9
+     - 14
+     - 10
    * - ``eq_cma_large``
      - large
      - PASS
-     - 36
-     - 36
+     - 53
+     - 39
    * - ``eq_dd_large``
      - large
      - PASS
-     - 9
-     - 9
+     - 13
+     - 10
    * - ``eq_random_large``
      - large
      - PASS
-     - 37
-     - 37
+     - 55
+     - 38
    * - ``eq_rings_large``
      - large
      - PASS
-     - 13
+     - 21
      - 13
    * - ``timing_small``
      - small
@@ -930,33 +911,33 @@ times are those of the simulation alone.
    * - ``model_cpr_accuracy``
      - P = 32
      - PASS
-     - 31
-     - 28
+     - 26
+     - 26
    * - ``top_e2e_p32``
      - P = 32
      - PASS
-     - 10
-     - 10
+     - 21
+     - 11
    * - ``top_reset_core_p32``
      - P = 32
      - PASS
-     - 19
-     - 19
+     - 34
+     - 22
    * - ``top_reset_bus_p32``
      - P = 32
      - PASS
-     - 11
-     - 11
+     - 20
+     - 13
    * - ``top_backpressure_p32``
      - P = 32
      - PASS
-     - 11
-     - 11
+     - 19
+     - 12
    * - ``frame_large``
      - large
      - PASS
-     - 2
-     - 2
+     - 6
+     - 3
    * - ``cpr_sweep_p32``
      - P = 32
      - PASS
@@ -975,23 +956,23 @@ times are those of the simulation alone.
    * - ``cpr_sweep_large``
      - large
      - PASS
-     - 2
-     - 2
+     - 4
+     - 3
    * - ``cpr_limit_large``
      - large
      - PASS
-     - 0
-     - 0
+     - 1
+     - 1
    * - ``cpr_window_large``
      - large
      - PASS
-     - 0
+     - 1
      - 0
    * - ``cpr_random_large``
      - large
      - PASS
-     - 9
-     - 9
+     - 25
+     - 14
    * - ``cpr_sweep_small``
      - small
      - PASS
@@ -1010,18 +991,18 @@ times are those of the simulation alone.
    * - ``cpr_random_small``
      - small
      - PASS
-     - 5
-     - 5
+     - 6
+     - 6
    * - ``demap_small``
      - small
      - PASS
-     - 22
-     - 22
+     - 26
+     - 26
    * - ``demap_long_large``
      - large
      - PASS
-     - 93
-     - 93
+     - 105
+     - 99
    * - ``ingest_p32_seed2``
      - P = 32
      - PASS
@@ -1035,8 +1016,8 @@ times are those of the simulation alone.
    * - ``cdc_small``
      - small
      - PASS
-     - 2
-     - 2
+     - 6
+     - 4
    * - ``cdc_p32_b``
      - P = 32
      - PASS
@@ -1045,8 +1026,8 @@ times are those of the simulation alone.
    * - ``cdc_ted_small``
      - small
      - PASS
-     - 5
-     - 5
+     - 13
+     - 7
    * - ``frame_slips_p32``
      - P = 32
      - PASS
@@ -1055,12 +1036,12 @@ times are those of the simulation alone.
    * - ``frame_slips_small``
      - small
      - PASS
-     - 0
+     - 1
      - 0
    * - ``frame_slips_large``
      - large
      - PASS
-     - 1
+     - 2
      - 1
    * - ``cpr_pairs_p32``
      - P = 32
@@ -1070,13 +1051,13 @@ times are those of the simulation alone.
    * - ``cpr_pairs_small``
      - small
      - PASS
-     - 2
-     - 2
+     - 3
+     - 3
    * - ``cpr_pairs_large``
      - large
      - PASS
-     - 3
-     - 3
+     - 6
+     - 4
    * - ``frame_switch_p32``
      - P = 32
      - PASS
@@ -1085,18 +1066,18 @@ times are those of the simulation alone.
    * - ``frame_switch_small``
      - small
      - PASS
-     - 1
+     - 2
      - 1
    * - ``frame_switch_large``
      - large
      - PASS
-     - 1
+     - 2
      - 1
    * - ``acquire_small``
      - P = 32
      - PASS
-     - 15
-     - 15
+     - 17
+     - 17
    * - ``ctrl_cold_p32``
      - P = 32
      - PASS
@@ -1110,133 +1091,133 @@ times are those of the simulation alone.
    * - ``acquire_range_large``
      - P = 32
      - PASS
-     - 41
-     - 41
+     - 46
+     - 44
    * - ``acquire_range_small``
      - P = 32
      - PASS
-     - 20
-     - 20
+     - 21
+     - 21
    * - ``acquire_exchanged_large``
      - P = 32
      - PASS
-     - 30
-     - 30
+     - 34
+     - 32
    * - ``acquire_exchanged_small``
      - P = 32
      - PASS
-     - 14
-     - 14
+     - 16
+     - 15
    * - ``top_fmt_qam16_p32``
      - P = 32
      - PASS
-     - 16
-     - 16
+     - 33
+     - 19
    * - ``top_fmt_qam32_p32``
      - P = 32
      - PASS
-     - 23
-     - 23
+     - 42
+     - 27
    * - ``top_fmt_qam64_p32``
      - P = 32
      - PASS
-     - 20
-     - 20
+     - 36
+     - 22
    * - ``cpr_reset_p32``
      - P = 32
      - PASS
-     - 4
-     - 4
+     - 5
+     - 5
    * - ``cpr_reset_small``
      - small
      - PASS
-     - 7
-     - 7
+     - 8
+     - 8
    * - ``cpr_reset_large``
      - large
      - PASS
-     - 12
-     - 12
+     - 31
+     - 17
    * - ``top_acquire_large``
      - large
      - PASS
-     - 192
-     - 118
+     - 364
+     - 150
    * - ``top_fmt_qpsk_small``
      - small
      - PASS
-     - 44
-     - 44
+     - 56
+     - 41
    * - ``top_fmt_qam16_small``
      - small
      - PASS
-     - 39
-     - 39
+     - 78
+     - 43
    * - ``top_fmt_qam32_small``
      - small
-     - FAIL
-     - 54
+     - FAIL, listed
+     - 88
      - 54
    * - ``top_fmt_qpsk_large``
      - large
      - PASS
-     - 202
-     - 153
+     - 410
+     - 187
    * - ``top_fmt_qam16_large``
      - large
      - PASS
-     - 199
-     - 158
+     - 413
+     - 190
    * - ``top_fmt_qam32_large``
      - large
      - FAIL, listed
-     - 149
-     - 121
+     - 399
+     - 161
    * - ``top_fmt_qam64_large``
      - large
      - PASS
-     - 213
-     - 163
+     - 474
+     - 212
    * - ``top_regs_small``
      - small
      - PASS
-     - 54
-     - 54
+     - 99
+     - 58
    * - ``top_monitor_small``
      - small
      - PASS
-     - 70
-     - 70
+     - 202
+     - 112
    * - ``top_regs_large``
      - large
      - PASS
-     - 249
-     - 196
+     - 499
+     - 239
    * - ``top_monitor_large``
      - large
      - PASS
-     - 308
-     - 269
+     - 449
+     - 327
    * - ``top_slips_small``
      - small
      - PASS
-     - 31
-     - 31
+     - 54
+     - 40
    * - ``top_slip_switch_small``
      - small
      - PASS
-     - 28
-     - 28
+     - 82
+     - 52
    * - ``top_slips_large``
      - large
      - PASS
-     - 139
-     - 127
+     - 193
+     - 153
    * - ``top_slip_switch_large``
      - large
      - PASS
-     - 125
-     - 117
+     - 194
+     - 158
    * - ``cpr_limit_exact_small``
      - small
      - PASS
@@ -1245,557 +1226,557 @@ times are those of the simulation alone.
    * - ``cpr_limit_exact_large``
      - large
      - PASS
-     - 0
-     - 0
+     - 2
+     - 1
    * - ``top_loops_converge_p32``
      - P = 32
      - PASS
-     - 80
-     - 80
+     - 244
+     - 126
    * - ``top_loops_signal_p32``
      - P = 32
      - PASS
-     - 19
-     - 19
+     - 37
+     - 28
    * - ``top_loops_frame_p32``
      - P = 32
      - PASS
-     - 13
-     - 13
+     - 25
+     - 20
    * - ``top_loops_range_p32``
      - P = 32
      - PASS
-     - 21
-     - 21
+     - 55
+     - 33
    * - ``top_loops_slip_p32``
      - P = 32
      - PASS
-     - 14
-     - 14
+     - 40
+     - 23
    * - ``top_loops_ingest_p32``
      - P = 32
      - PASS
-     - 11
-     - 11
+     - 31
+     - 17
    * - ``top_loops_converge_small``
      - small
      - PASS
-     - 268
-     - 187
+     - 609
+     - 283
    * - ``top_loops_exchanged_small``
      - small
      - PASS
-     - 24
-     - 24
+     - 92
+     - 43
    * - ``top_loops_converge_large``
      - large
      - PASS
-     - 553
-     - 538
+     - 902
+     - 716
    * - ``top_loops_hold_qpsk_p32``
      - P = 32
      - PASS
-     - 35
-     - 35
+     - 108
+     - 50
    * - ``top_loops_hold_qpsk_small``
      - small
      - PASS
-     - 90
-     - 71
+     - 295
+     - 127
    * - ``top_reconfig_small``
      - small
      - PASS
-     - 89
-     - 63
+     - 239
+     - 100
    * - ``top_reconfig_plus_small``
      - small
      - PASS
-     - 89
-     - 49
+     - 178
+     - 81
    * - ``top_reconfig_minus_small``
      - small
      - PASS, listed
-     - 78
-     - 49
+     - 170
+     - 80
    * - ``top_reconfig_large``
      - large
      - PASS
-     - 203
-     - 192
+     - 252
+     - 238
    * - ``top_reconfig_plus_large``
      - large
      - PASS
-     - 184
-     - 183
+     - 247
+     - 222
    * - ``top_reconfig_minus_large``
      - large
      - PASS
-     - 189
-     - 188
+     - 389
+     - 246
    * - ``top_reconfig_half_plus_p32``
      - P = 32
      - FAIL, listed
-     - 70
-     - 70
+     - 265
+     - 108
    * - ``top_reconfig_half_minus_p32``
      - P = 32
      - FAIL, listed
-     - 67
-     - 67
+     - 264
+     - 110
    * - ``top_reconfig_half_edge_plus_p32``
      - P = 32
      - PASS
-     - 26
-     - 26
+     - 98
+     - 42
    * - ``top_reconfig_half_edge_minus_p32``
      - P = 32
      - PASS
-     - 27
-     - 27
+     - 92
+     - 39
    * - ``top_reconfig_half_small``
      - small
      - PASS
-     - 79
-     - 59
+     - 178
+     - 81
    * - ``top_reconfig_half_plus_small``
      - small
      - PASS
-     - 56
-     - 47
+     - 142
+     - 65
    * - ``top_reconfig_half_minus_small``
      - small
      - PASS
-     - 55
-     - 46
+     - 141
+     - 67
    * - ``top_reconfig_half_large``
      - large
      - PASS
-     - 209
-     - 209
+     - 400
+     - 261
    * - ``top_reconfig_half_plus_large``
      - large
      - PASS
-     - 187
-     - 186
+     - 247
+     - 235
    * - ``top_reconfig_half_minus_large``
      - large
      - PASS
-     - 188
-     - 188
+     - 226
+     - 226
    * - ``top_acquire_minus_large``
      - large
      - PASS
-     - 106
-     - 106
+     - 127
+     - 126
    * - ``top_acquire_zero_large``
      - large
      - PASS
-     - 100
-     - 100
+     - 128
+     - 127
    * - ``top_acquire_clock_minus_large``
      - large
      - PASS
-     - 93
-     - 93
+     - 121
+     - 120
    * - ``top_acquire_clock_plus_large``
      - large
      - PASS
-     - 98
-     - 98
+     - 119
+     - 119
    * - ``top_acquire_minus_small``
      - small
      - PASS
-     - 39
-     - 31
+     - 99
+     - 46
    * - ``top_acquire_zero_small``
      - small
      - PASS
-     - 35
-     - 30
+     - 102
+     - 46
    * - ``top_acquire_clock_minus_small``
      - small
      - PASS
-     - 30
-     - 25
+     - 82
+     - 38
    * - ``top_acquire_clock_plus_small``
      - small
      - PASS
-     - 32
-     - 27
+     - 108
+     - 43
    * - ``top_acquire_plus_large``
      - large
      - PASS
-     - 108
-     - 107
+     - 134
+     - 134
    * - ``top_acquire_plus_small``
      - small
      - PASS
-     - 37
-     - 31
+     - 120
+     - 50
    * - ``top_loops_cd_edge_p32``
      - P = 32
      - PASS
-     - 14
-     - 14
+     - 49
+     - 22
    * - ``top_loops_signal_small``
      - small
      - PASS
-     - 48
-     - 40
+     - 164
+     - 67
    * - ``top_loops_frame_small``
      - small
      - PASS
-     - 33
-     - 27
+     - 127
+     - 48
    * - ``top_loops_range_small``
      - small
      - PASS
-     - 50
-     - 41
+     - 186
+     - 74
    * - ``top_loops_slip_small``
      - small
      - PASS
-     - 37
-     - 30
+     - 140
+     - 55
    * - ``top_loops_ingest_small``
      - small
      - PASS
-     - 31
-     - 25
+     - 120
+     - 46
    * - ``top_loops_cd_edge_small``
      - small
      - PASS
-     - 46
-     - 30
+     - 102
+     - 45
    * - ``top_loops_exchanged_large``
      - large
      - PASS
-     - 97
-     - 97
+     - 120
+     - 120
    * - ``top_loops_signal_large``
      - large
      - PASS
-     - 160
-     - 160
+     - 188
+     - 188
    * - ``top_loops_frame_large``
      - large
      - PASS
-     - 105
-     - 105
+     - 126
+     - 126
    * - ``top_loops_range_large``
      - large
      - PASS
-     - 195
-     - 195
+     - 245
+     - 245
    * - ``top_loops_slip_large``
      - large
      - PASS
-     - 105
-     - 105
+     - 127
+     - 127
    * - ``top_loops_ingest_large``
      - large
      - PASS
-     - 96
-     - 96
+     - 118
+     - 118
    * - ``top_loops_cd_edge_large``
      - large
      - PASS
-     - 107
-     - 107
+     - 131
+     - 131
    * - ``top_reconfig_residual2_p32``
      - P = 32
      - FAIL, listed
-     - 22
-     - 22
+     - 75
+     - 35
    * - ``top_reconfig_residual4_p32``
      - P = 32
      - FAIL, listed
-     - 36
-     - 36
+     - 131
+     - 59
    * - ``top_switch_qpsk_qam16_p32``
      - P = 32
      - PASS
-     - 17
-     - 17
+     - 51
+     - 24
    * - ``top_switch_qpsk_qam32_p32``
      - P = 32
      - PASS
-     - 17
-     - 17
+     - 63
+     - 29
    * - ``top_switch_qpsk_qam64_p32``
      - P = 32
      - PASS
-     - 17
-     - 17
+     - 63
+     - 29
    * - ``top_switch_qam16_qpsk_p32``
      - P = 32
      - PASS
-     - 20
-     - 20
+     - 64
+     - 30
    * - ``top_switch_qam16_qam32_p32``
      - P = 32
      - PASS
-     - 21
-     - 21
+     - 66
+     - 31
    * - ``top_switch_qam16_qam64_p32``
      - P = 32
      - PASS
-     - 22
-     - 22
+     - 67
+     - 31
    * - ``top_switch_qam32_qpsk_p32``
      - P = 32
      - PASS
-     - 21
-     - 21
+     - 57
+     - 27
    * - ``top_switch_qam32_qam16_p32``
      - P = 32
      - PASS
-     - 21
-     - 21
+     - 57
+     - 27
    * - ``top_switch_qam32_qam64_p32``
      - P = 32
      - PASS
-     - 22
-     - 22
+     - 61
+     - 29
    * - ``top_switch_qam64_qpsk_p32``
      - P = 32
      - PASS
-     - 21
-     - 21
+     - 62
+     - 29
    * - ``top_switch_qam64_qam16_p32``
      - P = 32
      - PASS
-     - 21
-     - 21
+     - 62
+     - 28
    * - ``top_switch_qam64_qam32_p32``
      - P = 32
      - PASS
-     - 22
-     - 22
+     - 65
+     - 29
    * - ``top_switch_slip_p32``
      - P = 32
      - PASS
-     - 16
-     - 16
+     - 49
+     - 21
    * - ``top_switch_qpsk_qam16_small``
      - small
      - PASS
-     - 47
-     - 34
+     - 106
+     - 48
    * - ``top_switch_qpsk_qam32_small``
      - small
      - PASS
-     - 51
-     - 35
+     - 84
+     - 46
    * - ``top_switch_qam16_qpsk_small``
      - small
      - PASS
-     - 52
-     - 37
+     - 86
+     - 53
    * - ``top_switch_qam16_qam32_small``
      - small
      - PASS
-     - 45
-     - 36
+     - 88
+     - 53
    * - ``top_switch_qam32_qpsk_small``
      - small
      - PASS
-     - 45
-     - 38
+     - 83
+     - 54
    * - ``top_switch_qam32_qam16_small``
      - small
      - PASS
-     - 47
-     - 39
+     - 75
+     - 51
    * - ``top_switch_slip_small``
      - small
      - PASS
+     - 61
      - 42
-     - 35
    * - ``top_switch_qpsk_qam16_large``
      - large
      - PASS
-     - 123
-     - 123
+     - 166
+     - 166
    * - ``top_switch_qpsk_qam32_large``
      - large
      - PASS
-     - 119
-     - 119
+     - 162
+     - 162
    * - ``top_switch_qpsk_qam64_large``
      - large
      - PASS
-     - 118
-     - 118
+     - 168
+     - 168
    * - ``top_switch_qam16_qpsk_large``
      - large
      - PASS
-     - 137
-     - 137
+     - 181
+     - 181
    * - ``top_switch_qam16_qam32_large``
      - large
      - PASS
-     - 138
-     - 138
+     - 173
+     - 173
    * - ``top_switch_qam16_qam64_large``
      - large
      - PASS
-     - 121
-     - 121
+     - 172
+     - 171
    * - ``top_switch_qam32_qpsk_large``
      - large
      - PASS
-     - 118
-     - 118
+     - 183
+     - 183
    * - ``top_switch_qam32_qam16_large``
      - large
      - PASS
-     - 125
-     - 125
+     - 183
+     - 183
    * - ``top_switch_qam32_qam64_large``
      - large
      - PASS
-     - 129
-     - 129
+     - 220
+     - 220
    * - ``top_switch_qam64_qpsk_large``
      - large
      - PASS
-     - 129
-     - 129
+     - 213
+     - 213
    * - ``top_switch_qam64_qam16_large``
      - large
      - PASS
-     - 131
-     - 131
+     - 216
+     - 216
    * - ``top_switch_qam64_qam32_large``
      - large
      - PASS
-     - 147
-     - 147
+     - 200
+     - 200
    * - ``top_switch_slip_large``
      - large
      - PASS
-     - 137
-     - 137
+     - 184
+     - 184
    * - ``top_acquire_qam16_p32``
      - P = 32
      - PASS
-     - 12
-     - 12
+     - 34
+     - 16
    * - ``top_acquire_qam32_p32``
      - P = 32
      - PASS
-     - 17
-     - 17
+     - 50
+     - 23
    * - ``top_acquire_qam64_p32``
      - P = 32
      - PASS
-     - 14
-     - 14
+     - 44
+     - 20
    * - ``top_acquire_qam16_small``
      - small
      - PASS
-     - 37
-     - 31
+     - 46
+     - 34
    * - ``top_acquire_qam32_small``
      - small
      - PASS
-     - 51
-     - 41
+     - 56
+     - 48
    * - ``top_acquire_qam16_large``
      - large
      - PASS
-     - 104
-     - 98
+     - 132
+     - 132
    * - ``top_acquire_qam32_large``
      - large
      - FAIL, listed
-     - 138
-     - 125
+     - 164
+     - 164
    * - ``top_acquire_qam64_large``
      - large
      - PASS
-     - 121
-     - 111
+     - 133
+     - 133
    * - ``top_acquire_burst_small``
      - small
      - FAIL, listed
+     - 41
      - 36
-     - 29
    * - ``top_taps_p32``
      - P = 32
      - PASS
-     - 51
-     - 51
+     - 158
+     - 68
    * - ``top_taps_small``
      - small
      - PASS
-     - 93
-     - 77
+     - 121
+     - 101
    * - ``top_taps_large``
      - large
      - PASS
-     - 215
-     - 213
+     - 314
+     - 314
    * - ``top_taps_ybias_p32``
      - P = 32
      - PASS
-     - 51
-     - 51
+     - 166
+     - 69
    * - ``top_taps_yramp_p32``
      - P = 32
      - PASS
-     - 51
-     - 51
+     - 172
+     - 71
    * - ``top_taps_yramp_edge_p32``
      - P = 32
      - PASS
-     - 51
-     - 51
+     - 190
+     - 75
    * - ``top_taps_ybias_small``
      - small
      - PASS
-     - 88
-     - 74
+     - 119
+     - 96
    * - ``top_taps_yramp_small``
      - small
      - PASS
-     - 70
-     - 68
+     - 124
+     - 98
    * - ``top_taps_yramp_edge_small``
      - small
      - PASS
-     - 72
-     - 69
+     - 132
+     - 101
    * - ``top_taps_ybias_large``
      - large
      - PASS
-     - 206
-     - 206
+     - 311
+     - 311
    * - ``top_taps_yramp_large``
      - large
      - PASS
-     - 195
-     - 195
+     - 311
+     - 311
    * - ``top_taps_yramp_edge_large``
      - large
      - PASS
-     - 203
-     - 203
+     - 324
+     - 324
    * - ``freq_steps_small``
      - small
      - PASS
-     - 1
+     - 2
      - 1
    * - ``freq_steps_large``
      - large
      - PASS
      - 3
-     - 3
+     - 2
    * - ``freq_drift_small``
      - small
      - PASS
-     - 6
+     - 12
      - 6
    * - ``freq_drift_large``
      - large
@@ -1805,68 +1786,68 @@ times are those of the simulation alone.
    * - ``freq_wander_small``
      - small
      - PASS
-     - 14
+     - 20
      - 14
    * - ``freq_wander_large``
      - large
      - PASS
-     - 28
-     - 28
+     - 33
+     - 29
    * - ``freq_kc_change_p32``
      - P = 32
      - PASS
-     - 16
-     - 16
+     - 17
+     - 17
    * - ``freq_dropout_small``
      - small
      - PASS
-     - 3
+     - 4
      - 3
    * - ``freq_kc_change_small``
      - small
      - PASS
-     - 27
-     - 27
+     - 36
+     - 28
    * - ``eq_pin_small``
      - small
      - PASS
-     - 7
-     - 7
+     - 18
+     - 9
    * - ``eq_pin_large``
      - large
      - PASS
-     - 18
-     - 18
+     - 28
+     - 21
    * - ``eq_gain_small``
      - small
      - PASS
-     - 3
-     - 3
+     - 9
+     - 5
    * - ``eq_gain_large``
      - large
      - PASS
-     - 9
-     - 9
+     - 11
+     - 10
    * - ``model_rx_accuracy``
      - P = 32
      - FAIL
-     - 100
-     - 100
+     - 107
+     - 107
    * - ``top_reset_core_large``
      - large
      - PASS
-     - 225
-     - 225
+     - 350
+     - 350
    * - ``top_reset_bus_large``
      - large
      - PASS
-     - 126
-     - 126
+     - 202
+     - 202
    * - ``top_backpressure_large``
      - large
      - PASS
-     - 106
-     - 106
+     - 170
+     - 170
    * - ``ctrl_meet_small``
      - small
      - PASS
@@ -1890,88 +1871,203 @@ times are those of the simulation alone.
    * - ``top_reset_commit_p32``
      - P = 32
      - PASS
-     - 33
-     - 33
+     - 129
+     - 49
    * - ``top_reset_commit_p32_b``
      - P = 32
      - PASS
-     - 33
-     - 33
+     - 132
+     - 51
    * - ``top_e2e_offset3333_p32``
      - P = 32
      - PASS
-     - 10
-     - 10
+     - 39
+     - 14
    * - ``cpr_refine_small``
      - small
      - PASS
-     - 0
-     - 0
+     - 1
+     - 1
    * - ``cpr_bias_small``
      - small
      - PASS
-     - 30
-     - 30
+     - 34
+     - 33
    * - ``cpr_refine_large``
      - large
      - PASS
-     - 1
-     - 1
+     - 3
+     - 2
    * - ``cpr_bias_large``
      - large
      - PASS
-     - 61
-     - 61
+     - 126
+     - 79
    * - ``cpr_slip_small``
      - small
      - PASS
-     - 9
-     - 9
+     - 11
+     - 11
    * - ``cpr_slip_large``
      - large
      - FAIL, listed
-     - 10
-     - 10
+     - 25
+     - 14
    * - ``cpr_dropout_small``
      - small
      - PASS
-     - 0
-     - 0
+     - 1
+     - 1
    * - ``cpr_dropout_large``
      - large
      - PASS
-     - 1
+     - 2
      - 1
    * - ``top_window_qam32_p32``
      - P = 32
      - PASS
-     - 22
-     - 22
+     - 81
+     - 32
    * - ``top_window_qam64_p32``
      - P = 32
      - PASS
-     - 22
-     - 22
+     - 85
+     - 33
    * - ``top_window_qam32_small``
      - small
      - PASS
-     - 34
-     - 34
+     - 64
+     - 50
    * - ``top_window_qam64_large``
      - large
      - PASS
-     - 133
-     - 133
+     - 189
+     - 189
    * - ``freq_relock_small``
      - small
      - PASS
-     - 0
+     - 1
      - 0
    * - ``freq_short_exit_small``
      - small
      - PASS
+     - 1
      - 0
-     - 0
+   * - ``top_live_start_qam16_p32``
+     - P = 32
+     - FAIL, listed
+     - 48
+     - 18
+   * - ``top_live_start_qpsk_p32``
+     - P = 32
+     - PASS
+     - 42
+     - 17
+   * - ``top_live_reset_core_qpsk_p32``
+     - P = 32
+     - PASS
+     - 49
+     - 21
+   * - ``top_live_reset_core_qam16_p32``
+     - P = 32
+     - FAIL, listed
+     - 45
+     - 22
+   * - ``top_live_start_qam16_small``
+     - small
+     - FAIL, listed
+     - 29
+     - 24
+   * - ``top_live_start_qpsk_small``
+     - small
+     - PASS
+     - 31
+     - 27
+   * - ``top_live_reset_core_qpsk_small``
+     - small
+     - PASS
+     - 32
+     - 30
+   * - ``top_live_reset_core_qam16_small``
+     - small
+     - FAIL, listed
+     - 36
+     - 31
+   * - ``top_live_start_qam16_large``
+     - large
+     - FAIL, listed
+     - 81
+     - 81
+   * - ``top_live_start_qpsk_large``
+     - large
+     - PASS
+     - 73
+     - 73
+   * - ``top_live_reset_core_qpsk_large``
+     - large
+     - PASS
+     - 81
+     - 80
+   * - ``top_live_reset_core_qam16_large``
+     - large
+     - FAIL, listed
+     - 90
+     - 90
+   * - ``top_live_unshaped_start_qpsk_p32``
+     - P = 32
+     - PASS
+     - 27
+     - 14
+   * - ``top_live_unshaped_reset_core_qpsk_p32``
+     - P = 32
+     - PASS
+     - 31
+     - 19
+   * - ``top_live_unshaped_reset_core_qam16_p32``
+     - P = 32
+     - PASS
+     - 31
+     - 20
+   * - ``top_live_unshaped_start_qam16_small``
+     - small
+     - PASS
+     - 46
+     - 41
+   * - ``top_live_unshaped_start_qpsk_small``
+     - small
+     - PASS
+     - 26
+     - 24
+   * - ``top_live_unshaped_reset_core_qpsk_small``
+     - small
+     - FAIL, listed
+     - 96
+     - 93
+   * - ``top_live_unshaped_reset_core_qam16_small``
+     - small
+     - PASS
+     - 28
+     - 25
+   * - ``top_live_unshaped_start_qam16_large``
+     - large
+     - PASS
+     - 64
+     - 64
+   * - ``top_live_unshaped_start_qpsk_large``
+     - large
+     - FAIL, listed
+     - 214
+     - 214
+   * - ``top_live_unshaped_reset_core_qpsk_large``
+     - large
+     - FAIL, listed
+     - 237
+     - 237
+   * - ``top_live_unshaped_reset_core_qam16_large``
+     - large
+     - PASS
+     - 97
+     - 97
 
 
 Carrier recovery refinement runs
@@ -5071,142 +5167,130 @@ ports while the receiver leaves reset and is programmed. In
 ``top_live_start_*`` both resets are held for 6 cycles and released with
 ``adc_valid`` high. Software then writes ``SEQ_STEP1`` to ``SEQ_STEP8``
 (``TIMEOUT`` 0xFFFF, ``DWELL`` 20, and 968 for step 5), ``CFG_ING``
-0x00000804, ``CFG_TIM`` 0x00000C06, ``CFG_EQ`` 0x00080808, ``CFG_FRQ``
-0x00030108 (0x00030106 for QPSK), ``CFG_DMP_SCALE`` 0x08080808,
-``CFG_MODE`` and the label words back to back, and gives ``APPLY_NOW``
-175 cycles after the release, then ``MON_INTERVAL`` and ``START``. In
-``top_live_reset_core_*`` the receiver locks through the usual cold start,
-TREADY is taken low one cycle in eight, and ``rst_n`` alone is pulsed for 1
-to 8 cycles at a drawn point, with a commit of a new LLR scale armed in about
-half of the draws. The same writes follow every release.
+0x00000804, ``CFG_SKEW0`` to ``CFG_SKEW3`` (5 samples), ``CFG_TIM``
+0x00000C06, ``CFG_EQ`` 0x00080808, ``CFG_FRQ`` 0x00030108 (0x00030106 for
+QPSK), ``CFG_DMP_SCALE`` 0x08080808, ``CFG_MODE`` and the 20 label words back
+to back, and gives ``APPLY_NOW`` 195 cycles after the release, then
+``MON_INTERVAL`` and ``START``. With ``+held_off`` the same test keeps
+``adc_valid`` low until ``APPLY_NOW``. In ``top_live_reset_core_*`` the
+receiver first locks through the same writes with the signal held off until
+``APPLY_NOW``. TREADY is then taken low one cycle in eight, and ``rst_n``
+alone is pulsed for 1 to 8 cycles at a drawn point, with a commit of a new
+LLR scale armed in about half of the draws. The same writes follow every
+release while the signal stays on.
 
-Every test runs four draws. A draw of ``top_live_start_*`` has its own
-channel seed, frame offset and carrier phase per polarization (a quarter
-turn plus up to 7 degrees either way). A draw passes when the first LLR beat
-comes in the locked step within the lock limit (two million symbols), the
-two superframes that follow half a superframe after it carry payload bits
-and no bit error, and every output, APB response and unit boundary equals
-the chained model from the release to the end of the draw. The log ends with
-one ``DRAW`` line per draw.
+A draw of ``top_live_start_*`` has its own channel seed, frame offset and
+carrier phase per polarization (a quarter turn plus up to 7 degrees either
+way). A draw passes when the first LLR beat comes in the locked step within
+the lock limit (two million symbols), the two superframes that follow half
+a superframe after it carry payload bits and no bit error, and every output,
+APB response and unit boundary equals the chained model from the release to
+the end of the draw. The log ends with one ``DRAW`` line per draw.
+
+Two channels are used. The root-raised-cosine channel of the other
+top-level tests runs at its default loading of 64 codes per unit amplitude.
+The unshaped channel (``+unshaped``) sends each symbol as one sample on the
+even samples with zero between symbols, with the outer level at 96 codes
+before the carrier phase, so 16QAM has its points at +/-32 and +/-96 codes
+and QPSK at +/-96. Scaled from the quadrature power measured at the default
+loading, the Gram-Schmidt g loop at shift 0 has a gain of about 0.17 at the
+16QAM loading, against its stability limit of about 0.165, and about 0.29 at
+the QPSK loading.
 
 .. list-table:: Signal present through reset
    :header-rows: 1
 
-   * - Test
-     - Build
+   * - Tests
+     - Channel
      - Format
+     - Draws
      - Case
-   * - ``top_live_start_qam16_p32``, ``_small``, ``_large``
-     - all three
-     - 16QAM
+   * - ``top_live_start_qam16_*``, ``top_live_start_qpsk_*``
+     - root-raised-cosine
+     - 16QAM, QPSK
+     - 4
      - Both resets released with the signal on
-   * - ``top_live_start_qpsk_p32``, ``_small``, ``_large``
-     - all three
-     - QPSK
-     - Both resets released with the signal on
-   * - ``top_live_reset_core_qpsk_p32``, ``_small``, ``_large``
-     - all three
-     - QPSK
+   * - ``top_live_reset_core_qam16_*``, ``top_live_reset_core_qpsk_*``
+     - root-raised-cosine
+     - 16QAM, QPSK
+     - 4
      - Core reset of 1 to 8 cycles in throttled traffic
-   * - ``top_live_reset_core_qam16_p32``, ``_small``, ``_large``
-     - all three
+   * - ``top_live_unshaped_start_qam16_*``
+     - unshaped
      - 16QAM
+     - 12 at P = 32, 8 small, 4 large
+     - Both resets released with the signal on
+   * - ``top_live_unshaped_start_qpsk_*``
+     - unshaped
+     - QPSK
+     - 4
+     - Both resets released with the signal on
+   * - ``top_live_unshaped_reset_core_*``
+     - unshaped
+     - 16QAM, QPSK
+     - 4
      - Core reset of 1 to 8 cycles in throttled traffic
 
-The P = 32 and small cases were run with ``make sim`` on the tree whose last
-commit is "Hold the commit-chain checker and proof from reset" and on the
-tree before the reset values were changed ("Point the dense-format entry at
-the rescored runs"), each with these testbench files. Every case failed on
-both trees, with the same draws failing in the same way, so they do not yet
-separate the two trees. Every draw was bit-exact with the chained model.
+Each test exists at P = 32 and in the small and large builds.
+``top_live_unshaped_start_qam16_p32`` and ``top_live_unshaped_start_qpsk_p32``
+run in the CI tier and the others in ``make regress``.
 
-.. list-table:: Draws of the ``top_live_*`` runs
+The unshaped tests were run with ``make sim`` on the present tree and on the
+tree before the stable reset values ("Point the dense-format entry at the
+rescored runs") with the same testbench files. The runs of the earlier tree
+used these files before the held-beat rule stood down during the core reset
+and before ``+held_off``, which changes no draw verdict. The table gives the
+failing draws.
+
+.. list-table:: Failing draws of the unshaped tests, earlier tree and present tree
    :header-rows: 1
 
    * - Test
-     - Draws locked
-     - Locked draws without bit error
-     - Wall time (s)
-   * - ``top_live_start_qam16_p32``
-     - 4 of 4
-     - 0 (BER 0.25 to 0.29)
-     - 28
-   * - ``top_live_start_qpsk_p32``
-     - 2 of 4
-     - 2
-     - 150
-   * - ``top_live_reset_core_qpsk_p32``
-     - 3 of 4
-     - 3
-     - 96
-   * - ``top_live_reset_core_qam16_p32``
-     - 3 of 4
-     - 0 (BER 0.26 to 0.27)
-     - 105
-   * - ``top_live_start_qam16_small``
-     - 2 of 4
-     - 0 (BER 0.30 and 0.35)
-     - 163
-   * - ``top_live_start_qpsk_small``
-     - 1 of 4
-     - 1
-     - 202
-   * - ``top_live_reset_core_qpsk_small``
-     - 3 of 4
-     - 3
-     - 106
-   * - ``top_live_reset_core_qam16_small``
-     - 3 of 4
-     - 0 (BER 0.26 to 0.30)
-     - 107
-   * - ``top_live_start_qam16_large``
-     - 2 of 4
-     - 0 (BER 0.33)
-     - 363
-   * - ``top_live_start_qpsk_large``
-     - 3 of 4
-     - 1 (3 and 41 bits wrong in the others)
-     - 168
-   * - ``top_live_reset_core_qpsk_large``
-     - 1 of 4
-     - 1
-     - 689
-   * - ``top_live_reset_core_qam16_large``
-     - 1 of 4
-     - 0 (BER 0.27)
-     - 776
+     - P = 32
+     - Small
+     - Large
+   * - ``top_live_unshaped_start_qam16``
+     - 2 of 12, then none
+     - 2 of 8, then none
+     - 2 of 4, then none
+   * - ``top_live_unshaped_start_qpsk``
+     - 4 of 4, then none
+     - 3 of 4, then none
+     - 3 of 4, then 1
+   * - ``top_live_unshaped_reset_core_qam16``
+     - none, then none
+     - none, then none
+     - 4 of 4, then none
+   * - ``top_live_unshaped_reset_core_qpsk``
+     - 4 of 4, then none
+     - 3 of 4, then 1
+     - 1 of 4, then 1
 
-The figures are those of the newer tree. The large cases were run with
-``make sim`` on the tree whose last commit is "List top_fmt_qam32_small with
-its spread over ten channel seeds", with the testbench files as committed,
-and on that tree only. Without a ``CFG_SKEW`` write the
-ingest delay is odd, so the symbols reach the timing detector on odd lanes.
-With a common skew of 5 samples (``+skew=5``) ``top_live_start_qpsk_p32``
-locked in all four draws without a bit error on the newer tree. The 16QAM
-draws stay at a BER of 0.25 with that skew, and also after 4,096 blocks of
-settling (``+settle=4096``), so their failure is not a matter of settling
-time.
+On the earlier tree the failing 16QAM draws lock and carry 60 to 18,684
+wrong bits in about 126,000 (BER 4.8e-4 to 0.15), and the failing QPSK draws
+never reach LOCKED within the limit. Every draw of both trees equals the
+chained model, so the difference is the reset values alone.
 
-The two failures are of the tests, not of the mend: every draw was equal to
-the chained model, and the same draws fail in the same way before and after
-the reset values. The 16QAM draws fail because the tests give the CMA step
-(``SEQ_STEP3``) a dwell of 20 cycles, so RDE starts from taps that have not
-converged. With the 5-sample skew and a CMA dwell of 1,000 cycles,
-``top_live_start_qam16_p32`` passed all four draws on both trees, as did
-``program_receiver``'s settings in a single draw, while a changed channel
-phase, a flat bank written, an LLR scale of 16, an APPLY_NOW 2,000 cycles
-later and a longer RDE or timing step left the BER at 0.25 (``make sim`` with
-test-only plusargs on a copy of the tree).
+On the present tree one QPSK draw of four does not lock in
+``top_live_unshaped_start_qpsk_large`` (seed 9320),
+``top_live_unshaped_reset_core_qpsk_small`` and
+``top_live_unshaped_reset_core_qpsk_large``. The sequencer passes the
+frequency step and stays in the frame step (``SEQ_STEP6``), whose
+``TIMEOUT`` of 0xFFFF cycles is longer than the lock limit, so no return to
+CMA comes in time. These three tests are listed. The same large-build
+start with ``+held_off`` (seeds 9320 to 9323, ``Vtb_top`` of the ``make
+regress`` build run by hand) failed at seeds 9320 and 9321 in the same way,
+so the failure comes with acquisition at this loading and these settings and
+not from the signal during reset. A small-build held-off start at seeds 9230
+to 9233 locked in all four draws without a bit error.
 
-The tests also cannot separate the trees at the test channel's ADC loading.
-At the default ADC gain of 64 the quadrature power per block is about 4,100
-(QPSK) and 4,300 (16QAM), which gives the g loop a gain of about 0.065 at
-shift 0, far inside its limit of 0.165. The limit is reached at a gain of
-about 104. At 112 (``adc_gain`` 1.12 times the default), with ``CFG_ING``
-left at its reset value, one QPSK draw (seed 9120) locked with a BER of
-7.6e-3 before the reset values and without error after them, while 16QAM at
-that loading clips and fails on both trees. The tests are listed in
-``dv/known_failures.list`` until they carry these changes.
+The root-raised-cosine 16QAM tests lock at a BER of 0.25 to 0.26 in every
+draw of every build on both trees, and are listed. Their 20-cycle CMA step hands RDE taps that have
+not converged. With a CMA dwell of 1,000 cycles ``top_live_start_qam16_p32``
+passed all four draws on both trees (``make sim`` with a test-only change on
+a copy). The root-raised-cosine QPSK tests pass on the present tree, and at
+their loading the g loop at shift 0 is stable, so they do not separate the
+trees.
 
 Reset settings with the signal present from reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -5663,12 +5747,10 @@ Checkers, proofs and test limits
 Regression state
 ^^^^^^^^^^^^^^^^
 
-The last complete ``make regress`` ran on the tree whose last commit is "Hold
-the commit-chain checker and proof from reset" (see Regression). Of its five
-failures outside the list, the three control tests pass after the testbench
-fix, ``top_fmt_qam32_small`` is listed, and the post-check of
-``model_rx_accuracy`` passes with SciPy installed. The drift-gain reset that
-came after it was run in the P = 32 frequency unit tests alone.
+The last complete ``make regress`` ran on the tree whose last commit is "Give
+the live-signal tests an unshaped channel that shows the reset fault" (see
+Regression). Its one failure outside the list, the post-check of
+``model_rx_accuracy``, passes with SciPy installed.
 
 The reconfiguration, format-switch, tap-phase and format rows of Top-level
 and model results keep the figures of the complete ``make regress`` before
@@ -5680,16 +5762,19 @@ started from the RTL of that tree.
 CI budget and coverage
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The clean ``.ci/run`` of the tree whose last commit is "Record the complete
-regress, the regs layouts and the gate runs of the mended tree", with an
-empty HOME, took 31 min 43 s on 8 cores shared with two other simulations
-and 7,700 processor seconds (6,997 user and 703 system), which is 70% of the
-budget of 11,000, with a peak of 5.3 GB. The tier passed 52 tests with
+The clean ``.ci/run`` of the tree whose last commit is "Run the unshaped
+QPSK live start at P = 32 in the CI tier", with an empty HOME, took 47 min
+41 s on 8 cores shared with a ``make regress JOBS=6`` and 8,766 processor
+seconds (8,036 user and 731 system), which is 80% of the budget of 11,000,
+with a peak of 5.3 GB. The tier passed 54 tests with
 ``top_acquire_burst_p32`` failing as listed, coverage reached 99.5% of 2,690
 lines and 98.9% of 1,133 branches with all 124 cover points, and the mutant
-step killed 34 rows and found 6 equivalent. The run is over the half hour
-aimed at because other simulations shared the cores. The run of the tree
-before the reset values took 28 min 11 s and 7,653 processor seconds. Four
+step killed 34 rows and found 6 equivalent. The two live-start tests added
+to the tier took 211 s and 57 s of it with coverage. The wall time is over
+the half hour aimed at because the regression shared the cores. The run
+before the live-start tests took 31 min 43 s and 7,700 processor seconds on
+cores shared with two other simulations. The run of the tree before the
+reset values took 28 min 11 s and 7,653 processor seconds. Four
 mutant copies that rebuilt the frequency testbench at once took 11 GB
 each, so its field reads are kept out of line, which cuts that build to
 4.2 GB. The run before the coarse stages took 32 min 31 s and 8,397

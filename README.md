@@ -147,7 +147,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | Common tap phase after lock, and tap rows under a Y-only carrier phase | 0.1 rad per 131,072 symbols | 0.0273 rad for a row, 0.0492 rad between the rows, no interval BER over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
 | Coverage of the CI tier | 90% of lines and branches, every cover point | 99.5% of 2,690 lines, 98.9% of 1,133 branches, 124 of 124 cover points | `make test` | yes |
-| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 31 min 43 s on 8 cores shared with two other simulations, 7,700 processor seconds | `.ci/run` | processor time yes, 2 cores not measured again |
+| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 47 min 41 s on 8 cores shared with a `make regress`, 8,766 processor seconds | `.ci/run` | processor time yes, 2 cores not measured again |
 
 ## Synthesis, layout and gate level
 
@@ -174,7 +174,8 @@ or `make regress` and fail neither. Each is measured in
 - In 32QAM at A = 96, `cpr_slip_large` finds 157 decision errors after the refinement against 143 from the PCPE stage, because a neighbour between the two sides of a carrier step still pulls the sub-block next to it.
 - `top_acquire_qam32_large` reaches its first valid LLR after 1,841,792 symbols but runs at a BER of 1.65e-1 over the two superframes after lock, because large-build 32QAM has not settled by then (the harness shows 1.2e-2 to 3.7e-1 there, before and after the coarse change), not traced further.
 - `top_fmt_qam32_small` fails at 1.68 dB from theory against its bound of 1.60 dB, because at 19 dB small-build 32QAM averages 1.65 to 1.73 dB over ten channel seeds and its error bursts spread the count about three times wider than the test's three-sigma allowance assumes (`make sim`, seeds 4213 to 4222).
-- The `top_live_*` tests, which keep a clean signal on the ADC ports through reset and programming, fail before and after the reset values alike and so do not yet show the fault that those values mend, because their writes leave out `CFG_SKEW`, so QPSK draws do not lock, and give the CMA step a dwell of 20 cycles, so 16QAM draws lock at a BER of 0.25 to 0.35, and because at the test channel's ADC loading the Gram-Schmidt loop at shift 0 is stable, so the old reset values do no harm there; two large-build QPSK draws that locked had 3 and 41 wrong bits (`make sim`).
+- The root-raised-cosine 16QAM cases of the live-signal tests (`top_live_start_qam16_*`, `top_live_reset_core_qam16_*`) lock at a BER of 0.25 in every draw, before and after the stable reset values, because their 20-cycle CMA step hands RDE taps that have not converged; with a 1,000-cycle CMA step the P = 32 start passed every draw (`make sim`).
+- In `top_live_unshaped_start_qpsk_large`, `top_live_unshaped_reset_core_qpsk_small` and `top_live_unshaped_reset_core_qpsk_large`, with the QPSK points at +/-96 codes, one draw of four stays in the frame step past the lock limit, because the step's `TIMEOUT` of 0xFFFF cycles is longer than that limit; a large-build start with the signal held off until `APPLY_NOW` fails two draws of four alike, so the cause lies in acquisition at that loading, not in the reset, and was not traced (`make sim`).
 - A cold start with the signal on before the apply cost 32QAM 0.25 dB in the small-build model and 0.17 dB in the large-build floating-point twin against a start with the signal held off, each from one point of 2 to 4 superframes, not traced to a stage (copy of the penalty harness, not kept).
 - `top_fmt_qam32_large` locks after 2,227,968 symbols from reset release (with its lock limit raised in a copy), then keeps its frame at 1.32 dB, because its test writes the dispersion bank for 2,565 cycles and runs the timing step 6,000 cycles at kp = 2 before the 3,272-cycle frequency step.
 - In the large-build loops scenario of `make acquisition` a one-symbol slip at cycle 19,966 loses the frame instead of taking one alignment step, which the earlier coarse estimate shows alike when it locks at the same time.
@@ -187,10 +188,10 @@ or `make regress` and fail neither. Each is measured in
 - When a drift of 1e12 Hz/s starts, the small build's frequency lag peaks near 500 units against 256 for about 36 updates, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
 - A saturation burst across two pull-in windows moves the frequency word by up to 32,768 units and `top_acquire_burst_p32` and `top_acquire_burst_small` lose lock, because the flag is set by any clipped code, so a skip of flagged windows stalls acquisition at the test channel's ADC loading.
 - At the testbench's default ADC gain of 64 about 85% of P = 32 blocks carry the saturation flag, so most pull-in windows of every top-level test are clipped.
-- The last complete `make regress` ran before the control testbench took the timing setting's reset value and before the frequency loop's drift shift reset to that of the reset KI, so after those two changes only the 21 `ctrl` tests, the 52 frequency unit tests and the CI tier of `.ci/run` ran again (`make sim`, `make test`).
+- The last complete `make regress` (1 h 37 min, 23,193 processor seconds) ran before `top_live_unshaped_start_qpsk_p32` moved into the CI tier, and its one failure outside the list is `model_rx_accuracy`'s post-check, because the `python3` first on this machine's path lacks SciPy; with `/usr/bin/python3`, which `.ci/run` uses, it passes (`make regress`).
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the tap rows drift apart by 0.008 to 0.025 rad per interval, within 0.1, because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - A timing phase that dithers across a step leaves up to 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate, because only 6 bits of it reach the interpolator.
-- The two-core wall time of `.ci/run` was not measured on the present tree, because the machine time went to the regression, layout and gate runs of the reset values (8 cores: 31 min 43 s, 7,700 processor seconds).
+- The two-core wall time of `.ci/run` was not measured on the present tree, because the machine time went to the regression and the live-signal runs (8 cores shared with `make regress`: 47 min 41 s, 8,766 processor seconds).
 - The quartic and tap-bank fixes were timed only module by module, and the equalizer rescale at `TAG_PRE` not again, because a whole `make synth` takes about an hour of a loaded machine.
 - The whole-build `make synth` figures come from the earlier flow with hand-written lane models, because the present flow was run only on single units, a whole run taking about an hour of a loaded machine.
 - `make pnr` has no passing layout for 8 of its 50 lines (`fft_bfly_shift1`, both lane adder trees, the large `cpr_window` and refinement window, both `ctrl` and `demap_llr_small`), because machine time ran out and `demap_llr_small` ran out of memory in detailed routing.
