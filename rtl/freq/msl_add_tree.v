@@ -9,9 +9,14 @@ module msl_add_tree (
   parameter integer N = 32;
   parameter integer W_IN = 20;
   parameter integer W_OUT = 25;
+  // Levels added together in the last register stage, so the latency is LEVELS - LAST_LEVELS + 1
+  parameter integer LAST_LEVELS = 1;
 
   localparam integer LEVELS = (N > 1) ? $clog2(N) : 1;
   localparam integer NODES = 1 << LEVELS;
+  // Levels of one two-input add per stage
+  localparam integer PAIR_LEVELS = (LAST_LEVELS > 1) ? LEVELS - LAST_LEVELS : LEVELS;
+  localparam integer LAST_NODES = 1 << LAST_LEVELS;
 
   input wire clk;
   input wire [N*W_IN-1:0] terms;
@@ -36,9 +41,9 @@ module msl_add_tree (
     end
   endgenerate
 
-  // Add one level per stage
+  // Add one level per stage, then the last levels in one stage
   generate
-    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+    for (level = 0; level < PAIR_LEVELS; level = level + 1) begin : g_level
       localparam integer WIDTH = NODES >> (level + 1);
       wire [2*WIDTH*W_OUT-1:0] inputs;
       reg  [  WIDTH*W_OUT-1:0] sums;
@@ -55,8 +60,32 @@ module msl_add_tree (
         end
       end
     end
-  endgenerate
 
-  assign total = g_level[LEVELS-1].sums[W_OUT-1:0];
+    if (LAST_LEVELS <= 1) begin : g_last_pair
+      assign total = g_level[LEVELS-1].sums[W_OUT-1:0];
+    end else begin : g_last_wide
+      wire [LAST_NODES*W_OUT-1:0] inputs;
+      reg  [     W_OUT-1:0] sum;
+      reg  [     W_OUT-1:0] total_r;
+      integer               term;
+
+      if (PAIR_LEVELS == 0) begin : g_first
+        assign inputs = leaves;
+      end else begin : g_next
+        assign inputs = g_level[PAIR_LEVELS-1].sums;
+      end
+
+      always @(*) begin
+        sum = {W_OUT{1'b0}};
+        for (term = 0; term < LAST_NODES; term = term + 1) begin
+          sum = sum + inputs[term*W_OUT+:W_OUT];
+        end
+      end
+
+      always @(posedge clk) total_r <= sum;
+
+      assign total = total_r;
+    end
+  endgenerate
 
 endmodule

@@ -261,7 +261,9 @@ module msl_freq (
 
     // Pair k of a group takes lanes (k-1, k) in stage A and (k-4, k) in stage B. Stage C pairs
     // lane k of the first group with lane k of the second on the second group's pairs, and
-    // lane 0 with lane 0 on the first pair of the first group.
+    // lane 0 with lane 0 on the first pair of the first group. The selected lanes are
+    // registered before the pair, whose products need the whole cycle, and the coarse sum
+    // takes the cycle back in its last stage.
     for (pair = 0; pair < COARSE_PAIRS; pair = pair + 1) begin : g_coarse_pair
       localparam integer POL = pair / (2 * (G - 1));
       localparam integer GROUP = (pair / (G - 1)) % 2;
@@ -276,6 +278,9 @@ module msl_freq (
       reg [2*W_Q-1:0] later;
       reg [2*W_Q-1:0] earlier;
       reg used;
+      reg [2*W_Q-1:0] later_s1;
+      reg [2*W_Q-1:0] earlier_s1;
+      reg used_s1;
 
       // Select the lanes of the stage
       always @(*) begin
@@ -298,13 +303,20 @@ module msl_freq (
         endcase
       end
 
+      // Register the selected lanes
+      always @(posedge clk) begin
+        later_s1   <= later;
+        earlier_s1 <= earlier;
+        used_s1    <= used;
+      end
+
       msl_freq_pair u_pair (
           .clk       (clk),
-          .later_re  (later[0+:W_Q]),
-          .later_im  (later[W_Q+:W_Q]),
-          .earlier_re(earlier[0+:W_Q]),
-          .earlier_im(earlier[W_Q+:W_Q]),
-          .enable    (used),
+          .later_re  (later_s1[0+:W_Q]),
+          .later_im  (later_s1[W_Q+:W_Q]),
+          .earlier_re(earlier_s1[0+:W_Q]),
+          .earlier_im(earlier_s1[W_Q+:W_Q]),
+          .enable    (used_s1),
           .diff_re   (frq_coarse_diff[2*pair*W_DIFF+:W_DIFF]),
           .diff_im   (frq_coarse_diff[(2*pair+1)*W_DIFF+:W_DIFF])
       );
@@ -312,7 +324,8 @@ module msl_freq (
   endgenerate
 
   msl_freq_sum #(
-      .PAIRS(COARSE_PAIRS)
+      .PAIRS      (COARSE_PAIRS),
+      .LAST_LEVELS(2)
   ) u_coarse_sum (
       .clk   (clk),
       .pairs (frq_coarse_diff),

@@ -8,6 +8,8 @@ module msl_freq_sum (
 );
 
   parameter integer PAIRS = 30;
+  // Tree levels added in its last register stage, one less cycle for each past the first
+  parameter integer LAST_LEVELS = 1;
 
   localparam integer W_DIFF = 20;
   localparam integer W_BLOCK = 26;
@@ -62,9 +64,10 @@ module msl_freq_sum (
   endgenerate
 
   msl_add_tree #(
-      .N    (LEAVES),
-      .W_IN (W_LEAF),
-      .W_OUT(W_BLOCK)
+      .N          (LEAVES),
+      .W_IN       (W_LEAF),
+      .W_OUT      (W_BLOCK),
+      .LAST_LEVELS(LAST_LEVELS)
   ) u_tree_re (
       .clk  (clk),
       .terms(terms_re),
@@ -72,9 +75,10 @@ module msl_freq_sum (
   );
 
   msl_add_tree #(
-      .N    (LEAVES),
-      .W_IN (W_LEAF),
-      .W_OUT(W_BLOCK)
+      .N          (LEAVES),
+      .W_IN       (W_LEAF),
+      .W_OUT      (W_BLOCK),
+      .LAST_LEVELS(LAST_LEVELS)
   ) u_tree_im (
       .clk  (clk),
       .terms(terms_im),
