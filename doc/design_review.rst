@@ -414,6 +414,20 @@ requirements and the changed design worked cases through it.
      - A COARSE sum carries its stage, and its result is used only if S is
        still that stage.
      - ``freq_short_exit_p32``, ``freq_short_exit_small``
+   * - Every build at 480 MHz. The stage select of each coarse pair fans out
+       from the stage register through a buffer tree and shares one cycle
+       with the pair's products, which need 1,787.9 ps of the 2,083 ps on
+       their own. The unit timed at -166.9 ps large and -165.4 ps small and
+       at P = 32, so the coarse products would be taken from operands that
+       have not settled.
+     - high
+     - The selected lanes and their enable are registered in front of each
+       pair, and the coarse block-sum tree adds its last two levels in one
+       stage, so every cycle count of the unit is kept.
+     - ``make synth SYNTH_TOP=msl_freq`` (128.2, 203.1 and 29.6 ps). The
+       frequency unit tests fail on a copy with the registers and without the
+       tree change. A copy that selects with the stage of one cycle later
+       passes them, because every change of S falls inside the blank count.
 
 Reset settings
 --------------

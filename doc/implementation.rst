@@ -125,8 +125,9 @@ Runs of the present flow
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The present flow was run on single units only, each from an empty build
-folder on a machine at a load of about 20 on 8 cores. Every module of these
-runs was synthesized and timed, and none has a negative slack.
+folder on a machine with 8 cores, at a load of about 20 except the
+frequency unit, which ran at a load of about 5. Every module of these runs
+was synthesized and timed, and none has a negative slack.
 
 .. list-table::
    :header-rows: 1
@@ -166,6 +167,13 @@ runs was synthesized and timed, and none has a negative slack.
      - 162.1 (``msl_cdc``)
      - 648
      - 949
+   * - ``msl_freq``, large, small and P = 32
+     - ``make synth SYNTH_TOP=msl_freq SYNTH_BUILDS="large small p32" SYNTH_JOBS=2``
+     - 15
+     - 1,792,656, 1,225,173 and 949,700
+     - 128.2, 203.1 and 29.6 (``msl_freq``)
+     - 164
+     - 311
 
 The ``msl_cdc`` run gives the same figures for every module as an earlier
 run of the same tree, which took 946 s of wall time. Its unit and FFT cores were
@@ -1223,9 +1231,11 @@ commit 8cb052b, at one job, with:
 make gate GATE_UNITS="ctrl ingest timing equalizer freq frame" GATE_TOP="ctrl frame freq ingest" GATE_JOBS=1 GATE_FLAGS="--lanes --gigabytes 8"
 ```
 
-Their rows are of that run, except the ``top_e2e_p32`` column, which is of
-a second run of the control, frame, frequency and ingest units on the same
-commit with ``GATE_FLAGS="--lanes --gigabytes 12 --reuse"``. The demapper,
+Their rows are of that run, except the frequency rows and the
+``top_e2e_p32`` column, which are of a run of the control, frame, frequency
+and ingest units on commit cbf10df with ``GATE_FLAGS="--lanes --gigabytes
+12"``. That run gave the control, frame and ingest netlists the cell counts
+of the first and took each through reset from X again. The demapper,
 carrier recovery and dispersion rows are of the RTL of commit 3ef6029, the
 demapper and carrier recovery at two jobs and the dispersion unit at one.
 The RTL of these three units is the same at 8cb052b, apart from include-file
@@ -1253,8 +1263,8 @@ the largest Yosys or OpenSTA run.
      - whole, pass, 13 control outputs, compile 16 s and 2.1 GB
      - pass, as above
    * - ``msl_freq``
-     - 946,077
-     - 7 modules, 342 s, 0.5 GB
+     - 949,700
+     - 7 modules, 102 s, 0.5 GB
      - in parts, pass, 2 control outputs
      - pass, as above
    * - ``msl_demap``
@@ -1303,8 +1313,8 @@ from 32 cycles after release.
      - Result
    * - ``msl_freq_p32`` (``msl_freq``)
      - 1
-     - 52,348 own, lanes in RTL
-     - 6 s, 0.7 GB
+     - 55,971 own, lanes in RTL
+     - 8 s, 0.7 GB
      - pass, 2 control outputs
    * - ``msl_cordic_cdd3e74a`` (``msl_cordic``)
      - 1
@@ -1472,47 +1482,43 @@ from 32 cycles after release.
      - at most 3 s, 0.2 GB
      - pass, every output known after the flush
 
-On commit 8cb052b, ``make gate GATE_UNITS="ctrl frame freq ingest"
+On commit cbf10df, ``make gate GATE_UNITS="ctrl frame freq ingest"
 GATE_TOP="ctrl frame freq ingest" GATE_JOBS=1 GATE_FLAGS="--lanes
---gigabytes 12 --reuse"`` passed ``top_e2e_p32`` with the control, frame,
-frequency and ingest netlists in place of their RTL. It kept the netlists of
-the first run on that commit. The test carried 94,488 payload bits without error, and every
-LLR, APB read and unit boundary was equal to the model, with an ADC-to-LLR
-latency of 185 cycles. The build took 1,706 s at one compile job, the
-Verilator run of ``tb_top`` reported 6.8 GB allocated, and the test ran in
-30 s. The checkers ``msl_commit_chain_chk``, ``msl_frame_sva``,
-``msl_frame_slip_chk``, ``msl_freq_sva`` and ``msl_ingest_sva`` were left
-out of the build. In the first run, with ``--gigabytes 8``, the same build
-was stopped after 7 minutes at 8.2 GB resident, while the lane netlists were
-compiled as hierarchical blocks, so these four netlists need more than
-8 GB. The frequency netlist now has 946,077 cells with its lanes, against
-606,820 at 3ef6029, because the coarse stages were added in between.
+--gigabytes 12"`` passed ``top_e2e_p32`` with the control, frame, frequency
+and ingest netlists in place of their RTL. The test carried 94,488 payload
+bits without error, and every LLR, APB read and unit boundary was equal to
+the model, with an ADC-to-LLR latency of 185 cycles. The build took 2,084 s
+at one compile job on a machine shared with a ``make regress``, its largest
+Verilator step allocated 6.9 GB, and the test ran in 49 s. The whole run
+took 40 min 49 s and peaked at 7.0 GB resident. The checkers
+``msl_commit_chain_chk``, ``msl_frame_sva``, ``msl_frame_slip_chk``,
+``msl_freq_sva`` and ``msl_ingest_sva`` were left out of the build. With
+``--gigabytes 8`` an earlier build of the same four netlists was stopped at
+8.2 GB resident while the lane netlists were compiled as hierarchical
+blocks, so these four netlists need more than 8 GB.
 
-The frequency unit was then synthesized again on the commit "List
-top_fmt_qam32_small with its spread over ten channel seeds", whose
-``msl_freq_track`` resets the drift shift to that of the reset KI, with
-``make gate GATE_UNITS=freq GATE_TOP="ctrl frame freq ingest" GATE_JOBS=1
-GATE_FLAGS="--lanes --gigabytes 12 --reuse"`` after its netlists had been
-deleted from the build folder. The control, frame and ingest netlists were
-kept. The unit's own netlist (52,348 cells, -165.4 ps) and its five lane
-netlists left reset from X with every output known, and ``top_e2e_p32``
-passed with the four netlists in place (build 1,650 s, run 33 s). The
-frequency rows of the gate tables are of this run.
+The same run timed the frequency unit's own netlist at 29.6 ps at the slow
+corner, before placement as in ``make synth``. Its worst path is the drift
+rescale of the frequency loop (``drift_rescaled`` in ``msl_freq_track``), a
+ripple-carry chain between two flops of that register. The operands of each
+coarse pair are registered after the stage select, so the pair lane
+(``msl_freq_pair``), whose timing model needs 1,787.9 ps from its inputs to
+its flop, is fed straight from a flop. The coarse block-sum tree adds its
+last two levels in one stage to keep the unit's cycle counts.
 
-Both runs timed the frequency unit's own netlist at -165.4 ps at the
-slow corner, before placement as in ``make synth``. The path leaves the
-coarse stage register (``frq_stage_pipe``), fans out through a buffer tree
-and a select into the ``earlier_re`` input of the coarse pair lanes
-(``msl_freq_pair``), whose timing model needs 1,787.9 ps from that input to
-its flop. ``make gate`` reports the slack and does not fail on it.
-
-``make synth SYNTH_TOP=msl_freq SYNTH_BUILDS="large small" SYNTH_JOBS=2`` on
-the commit "State the reset rule without a promise of error-free decoding"
-found the same path in the shipped builds, from ``frq_stage_pipe[3]`` to
-``earlier_re`` of coarse pair 18, at -166.9 ps in the large build (66,906
-cells of its own, 1.79 million with its lanes) and -165.4 ps in the small
-build (57,337 and 1.22 million), in 103 s of wall time. Every lane of the
-unit has positive slack, the smallest 81.9 ps in ``msl_freq_quartic``.
+``make synth SYNTH_TOP=msl_freq SYNTH_BUILDS="large small p32"
+SYNTH_JOBS=2`` on commit cbf10df passed in every build, at 128.2 ps large
+(70,999 cells of its own, 1.79 million with its lanes), 203.1 ps small
+(61,248 and 1.23 million) and 29.6 ps at P = 32 (55,971 and 949,700), in
+164 s of wall time and 311 processor seconds. The large-build worst path is
+the same drift rescale, and the small-build worst path runs from a coarse
+operand register into a pair lane. Every lane of the unit has positive
+slack, the smallest 81.9 ps in ``msl_freq_quartic``. The same command on the
+commit before fails in every build, at -166.9 ps large and -165.4 ps small
+and at P = 32, on the path from the stage register (``frq_stage_pipe``)
+through a buffer tree and the select into ``earlier_re`` of the coarse pairs.
+The drift rescale, unchanged by the fix, is the first path to look at after
+placement.
 
 On the RTL of commit 3ef6029, ``make gate GATE_UNITS=ctrl GATE_TOP="ctrl
 frame freq ingest" GATE_JOBS=1 GATE_FLAGS="--lanes --reuse --gigabytes 8"``

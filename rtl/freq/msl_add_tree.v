@@ -9,7 +9,7 @@ module msl_add_tree (
   parameter integer N = 32;
   parameter integer W_IN = 20;
   parameter integer W_OUT = 25;
-  // Levels added together in the last register stage, so the latency is LEVELS - LAST_LEVELS + 1
+  // Levels added in the last register stage (1 to LEVELS), for a latency of LEVELS - LAST_LEVELS + 1
   parameter integer LAST_LEVELS = 1;
 
   localparam integer LEVELS = (N > 1) ? $clog2(N) : 1;
@@ -64,10 +64,10 @@ module msl_add_tree (
     if (LAST_LEVELS <= 1) begin : g_last_pair
       assign total = g_level[LEVELS-1].sums[W_OUT-1:0];
     end else begin : g_last_wide
-      wire [LAST_NODES*W_OUT-1:0] inputs;
-      reg  [     W_OUT-1:0] sum;
-      reg  [     W_OUT-1:0] total_r;
-      integer               term;
+      wire    [LAST_NODES*W_OUT-1:0] inputs;
+      reg     [           W_OUT-1:0] wide_sum;
+      reg     [           W_OUT-1:0] sums;
+      integer                        term;
 
       if (PAIR_LEVELS == 0) begin : g_first
         assign inputs = leaves;
@@ -76,15 +76,15 @@ module msl_add_tree (
       end
 
       always @(*) begin
-        sum = {W_OUT{1'b0}};
+        wide_sum = {W_OUT{1'b0}};
         for (term = 0; term < LAST_NODES; term = term + 1) begin
-          sum = sum + inputs[term*W_OUT+:W_OUT];
+          wide_sum = wide_sum + inputs[term*W_OUT+:W_OUT];
         end
       end
 
-      always @(posedge clk) total_r <= sum;
+      always @(posedge clk) sums <= wide_sum;
 
-      assign total = total_r;
+      assign total = sums;
     end
   endgenerate
 

@@ -261,9 +261,7 @@ module msl_freq (
 
     // Pair k of a group takes lanes (k-1, k) in stage A and (k-4, k) in stage B. Stage C pairs
     // lane k of the first group with lane k of the second on the second group's pairs, and
-    // lane 0 with lane 0 on the first pair of the first group. The selected lanes are
-    // registered before the pair, whose products need the whole cycle, and the coarse sum
-    // takes the cycle back in its last stage.
+    // lane 0 with lane 0 on the first pair of the first group.
     for (pair = 0; pair < COARSE_PAIRS; pair = pair + 1) begin : g_coarse_pair
       localparam integer POL = pair / (2 * (G - 1));
       localparam integer GROUP = (pair / (G - 1)) % 2;
@@ -303,7 +301,8 @@ module msl_freq (
         endcase
       end
 
-      // Register the selected lanes
+      // Register the selected lanes, because the pair products take the whole cycle. The coarse
+      // sum adds its last two levels in one stage to keep its latency.
       always @(posedge clk) begin
         later_s1   <= later;
         earlier_s1 <= earlier;

@@ -122,8 +122,8 @@ named boundary comes from the new setting, every enabled block leaves once or
 is counted as a drop, and every acquisition run ends in lock or in one of the
 restarts that the control unit's document names, within the bound that `make
 formal` proves. The misses
-are performance figures, mostly of 32QAM and 64QAM, a setup miss of the
-frequency unit's coarse stage select, and sign-off runs not yet made, and each is a line of the known issues below.
+are performance figures, mostly of 32QAM and 64QAM, and sign-off runs not
+yet made, and each is a line of the known issues below.
 
 ## Measured results
 
@@ -160,7 +160,7 @@ every figure are in `doc/implementation.rst`.
 | Make target | Result | Met |
 |---|---|---|
 | `make synth`, earlier flow with hand-written lane models | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
-| `make synth SYNTH_TOP=... SYNTH_BUILDS=...`, present flow with extracted lane models, single units | small `msl_ctrl` at 87.2 ps on the APB path from `msl_regs` through `msl_seq` back into `msl_regs`; `msl_frame` (1,083.3 ps) and `msl_cdc` (162.1 ps, 4.89 million cells) at P = 32; `msl_freq` at -166.9 ps large and -165.4 ps small | no, `msl_freq` |
+| `make synth SYNTH_TOP=... SYNTH_BUILDS=...`, present flow with extracted lane models, single units | small `msl_ctrl` at 87.2 ps on the APB path from `msl_regs` through `msl_seq` back into `msl_regs`; `msl_frame` (1,083.3 ps) and `msl_cdc` (162.1 ps, 4.89 million cells) at P = 32; `msl_freq` at 128.2 ps large, 203.1 ps small and 29.6 ps at P = 32 | yes |
 | `make pnr` | 42 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation; `regs_large` and `regs_small` laid out again on the present RTL (753.5 and 536.7 ps setup, 22.8 and 15.5 ps hold at worst) | partly |
 | `make gate` | every unit's netlist at P = 32 leaves reset from X with every control output known, seven units in parts, the control, ingest, timing, equalizer, frequency and frame units on the present RTL; `top_e2e_p32` passes with the control, frame, frequency and ingest netlists in place, built with `--gigabytes 12` | partly |
 
@@ -174,8 +174,8 @@ or `make regress` and fail neither. Each is measured in
 - In 32QAM at A = 96, `cpr_slip_large` finds 157 decision errors after the refinement against 143 from the PCPE stage, because a neighbour between the two sides of a carrier step still pulls the sub-block next to it.
 - `top_acquire_qam32_large` reaches its first valid LLR after 1,841,792 symbols but runs at a BER of 1.65e-1 over the two superframes after lock, because large-build 32QAM has not settled by then (the harness shows 1.2e-2 to 3.7e-1 there, before and after the coarse change), not traced further.
 - `top_fmt_qam32_small` fails at 1.68 dB from theory against its bound of 1.60 dB, because at 19 dB small-build 32QAM averages 1.65 to 1.73 dB over ten channel seeds and its error bursts spread the count about three times wider than the test's three-sigma allowance assumes (`make sim`, seeds 4213 to 4222).
-- The root-raised-cosine 16QAM cases of the live-signal tests (`top_live_start_qam16_*`, `top_live_reset_core_qam16_*`) lock at a BER of 0.25 in every draw, before and after the stable reset values, because their 20-cycle CMA step hands RDE taps that have not converged; with a 1,000-cycle CMA step the P = 32 start passed every draw (`make sim`).
-- In `top_live_unshaped_start_qpsk_large`, `top_live_unshaped_reset_core_qpsk_small` and `top_live_unshaped_reset_core_qpsk_large`, with the QPSK points at +/-96 codes, one draw of four stays in the frame step past the lock limit, because the step's `TIMEOUT` of 0xFFFF cycles is longer than that limit; a large-build start with the signal held off until `APPLY_NOW` fails two draws of four alike, so the cause lies in acquisition at that loading, not in the reset, and was not traced (`make sim`).
+- The root-raised-cosine 16QAM cases of the live-signal tests (`top_live_start_qam16_*`, `top_live_reset_core_qam16_*`) lock at a BER of 0.25 in every draw, before and after the stable reset values, because their 20-cycle CMA step, shorter than the 256 cycles that the register specification asks for, hands RDE taps that have not converged; with a 1,000-cycle CMA step the P = 32 start passed every draw (`make sim`).
+- In `top_live_unshaped_start_qpsk_large`, `top_live_unshaped_reset_core_qpsk_small` and `top_live_unshaped_reset_core_qpsk_large`, whose unshaped signal lies outside the root-raised-cosine input that the interface specification supports, with the QPSK points at +/-96 codes, one draw of four stays in the frame step past the lock limit, because the step's `TIMEOUT` of 0xFFFF cycles is longer than that limit; a large-build start with the signal held off until `APPLY_NOW` fails two draws of four alike, so the cause lies in acquisition at that loading, not in the reset, and was not traced (`make sim`).
 - A cold start with the signal on before the apply cost 32QAM 0.25 dB in the small-build model and 0.17 dB in the large-build floating-point twin against a start with the signal held off, each from one point of 2 to 4 superframes, not traced to a stage (copy of the penalty harness, not kept).
 - `top_fmt_qam32_large` locks after 2,227,968 symbols from reset release (with its lock limit raised in a copy), then keeps its frame at 1.32 dB, because its test writes the dispersion bank for 2,565 cycles and runs the timing step 6,000 cycles at kp = 2 before the 3,272-cycle frequency step.
 - In the large-build loops scenario of `make acquisition` a one-symbol slip at cycle 19,966 loses the frame instead of taking one alignment step, which the earlier coarse estimate shows alike when it locks at the same time.
@@ -201,7 +201,6 @@ or `make regress` and fail neither. Each is measured in
 - Lane netlists are checked for known outputs only from 32 cycles after reset release, because their outputs are datapath values that no reset clears (`make gate`).
 - Gate-level `top_e2e_p32` has not run with the demapper netlist, whose Verilator build passed 7 GB in its first pass (cause not found), nor with the timing netlist, one line of which exceeds Verilator's 40,000 preprocessor tokens (`make gate`).
 - The gate-level `top_e2e_p32` build with the control, frame, frequency and ingest netlists needs `GATE_FLAGS="--gigabytes 12"`, because the frequency netlist grew from 606,820 to 946,077 cells with the coarse stages and the build passed 8 GB (`make gate`).
-- `msl_freq` misses the 480 MHz clock before placement by 166.9 ps in the large build and 165.4 ps in the small build and at P = 32, because the coarse stage select fans out from `frq_stage_pipe` through a buffer tree into the `earlier_re` input of the coarse pair lanes, which need 1,787.9 ps from that input to their flop (`make synth SYNTH_TOP=msl_freq`, `make gate`).
 - The commit-chain proof covers the setting registers of each unit and not how its lanes use them, because the lanes are black boxes in the proof, so only simulation checks them (`make formal`).
 - `msl_phase_slip_chk` skips the slip count of blocks whose turn cannot be read, because it reads the turn back from the symbols, and it is bound to `msl_top` only.
 - No P = 32 test can kill mutant m24, because a P = 32 block holds one sub-block (`make mutants`).
