@@ -213,13 +213,52 @@ Receiver performance
 --------------------
 
 The figures below hold after acquisition, with the register settings of the
-acquisition flow, on AWGN plus Wiener phase noise of 200 kHz combined
-linewidth and a CPR window A = 96. The penalty is the extra Es/N0 that the
-receiver needs to reach a BER, against the theoretical BER of the format on
-AWGN with exact max-log demapping of the label table. The theory of QPSK,
-16QAM and 64QAM is that of Gray-coded square QAM, and the theory of 32QAM is
-the exact symbol-error integral of the cross constellation over its
-decision cells with the default 32QAM labels.
+acquisition flow and an LLR scale of 63 in every format (``CFG_DMP_SCALE``
+0x3F3F3F3F), on AWGN plus Wiener phase noise of 200 kHz combined linewidth
+and a CPR window A = 96. The acquisition flow leaves every estimator and loop
+setting at its reset value, except that the large build starts the timing
+loop at ``CFG_TIM.KP`` 1 and arms a commit of the reset value 2 for the
+second superframe after the first valid LLR. It programs the sequencer steps
+as in the table below, and after the first lock it gives the TIM step a
+``DWELL`` of 512 and a ``TIMEOUT`` of 1,024 cycles for relocks.
+
+.. list-table:: Sequencer steps of the acquisition flow
+   :header-rows: 1
+
+   * - Step
+     - ``DWELL`` (cycles)
+     - ``TIMEOUT`` (cycles)
+   * - CD (``SEQ_STEP1``)
+     - 4
+     - 2,000
+   * - TIM (``SEQ_STEP2``)
+     - 3,000, and 1,000 at P = 32
+     - 6,000, and 2,000 at P = 32
+   * - CMA (``SEQ_STEP3``)
+     - 4,000
+     - 8,000
+   * - RDE (``SEQ_STEP4``)
+     - 1,000
+     - 4,000
+   * - FRQ (``SEQ_STEP5``)
+     - 1,000
+     - 4,000
+   * - FRAME (``SEQ_STEP6``)
+     - 0
+     - 5 superframes plus 400
+   * - ALIGN (``SEQ_STEP7``)
+     - 0
+     - 200
+   * - TRACK (``SEQ_STEP8``)
+     - 0
+     - 4 superframes plus 400
+
+The penalty is the extra Es/N0 that the receiver needs to reach a BER,
+against the theoretical BER of the format on AWGN with exact max-log
+demapping of the label table. The theory of QPSK, 16QAM and 64QAM is that
+of Gray-coded square QAM, and the theory of 32QAM is the exact symbol-error
+integral of the cross constellation over its decision cells with the default
+32QAM labels.
 
 .. list-table:: Implementation penalty budget at BER 1e-3
    :header-rows: 1
@@ -261,13 +300,17 @@ ADC input
 
 Each lane bus carries the S samples of one block, sample k at bits
 [8k+7:8k] in two's complement, sample 0 first in time. Samples alternate at
-two per symbol. The four lanes must be sampled by one clock, and a fixed skew
-between them is removed by the per-lane skew settings of the ingest unit.
-``adc_valid`` low marks the block as missing (loss of signal). The ingest
-unit then feeds zeros, the block is marked invalid, and the sequencer
-returns to its first step. Codes -128 and +127 count as saturation. The
-ingest unit counts them per lane and freezes its estimators for that block.
-The ingest behaviour is given in full in ``doc/units/ingest.rst``.
+two per symbol. The receiver is built for a root-raised-cosine signal with a
+roll-off of about 0.1, to which the timing detector and the passband of the
+dispersion banks are matched. Other pulse shapes, an unshaped signal among
+them, are not supported. The four lanes must be sampled by one clock, and a
+fixed skew between them is removed by the per-lane skew settings of the
+ingest unit. ``adc_valid`` low marks the block as missing (loss of signal).
+The ingest unit then feeds zeros, the block is marked invalid, and the
+sequencer returns to its first step. Codes -128 and +127 count as
+saturation. The ingest unit counts them per lane and freezes its estimators
+for that block. The ingest behaviour is given in full in
+``doc/units/ingest.rst``.
 
 Sampling-clock correction
 -------------------------

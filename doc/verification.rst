@@ -5642,8 +5642,8 @@ the input zeroed for 20 updates in hold neither the word nor D moves, where
 the design before the fix ended 142,364 units off), and a KC change rescales
 D (``freq_kc_change_*``: the worst lag after KC 8 to 6 under 1e12 Hz/s is
 198.4 units at P = 32 and 107.9 small against bounds of 234.5 and 125.2,
-where the design before the fix reached 2,736.5). ``msl_freq`` with both
-fixes has 263.0 ps of slack in both builds (``--top msl_freq``, 90 s).
+where the design before the fix reached 2,736.5). The timing of
+``msl_freq`` as it stands is given in ``doc/implementation.rst``.
 
 Timing and equalizer loops
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -5842,9 +5842,10 @@ Requirements and their tests
 The table maps each requirement of the receiver to the tests that check it.
 The status is that of the last run of those tests named in this document,
 which is the last complete ``make regress`` or a later run given in the
-sections above. A known failure is listed in ``dv/known_failures.list``, and
-the status names its item in the README known issues. Checkers and proofs
-are named where they carry the check.
+sections above. A known failure is a test of ``dv/known_failures.list``. The
+status names every such test that the row holds, with its cause in a few
+words, and the README known issues give each one in full. Checkers and
+proofs are named where they carry the check.
 
 .. list-table:: Requirements and their tests
    :header-rows: 1
@@ -5863,8 +5864,14 @@ are named where they carry the check.
    * - Two dispersion banks, hitless swap at a block boundary
      - ``cdc_*``, ``ctrl_cd_bank``, ``top_reconfig_half_*``,
        ``top_reconfig_*``
-     - passing up to half a sample, known failure beyond it (bank change of
-       one to four samples) and at 2.5 GHz for P = 32
+     - passing up to half a sample. Known failures are
+       ``top_reconfig_minus_small``, ``top_reconfig_residual2_p32`` and
+       ``top_reconfig_residual4_p32`` (bank changes of one to four samples,
+       beyond the half sample of the specification) and
+       ``top_reconfig_half_plus_p32`` and ``top_reconfig_half_minus_p32``
+       (2.5 GHz at P = 32, no lock). ``top_reconfig_minus_small`` passed in
+       the last ``make regress`` and stays listed, because its ratio sits at
+       the limit.
    * - Timing recovery: Godard detector, second-order loop, NCO, Farrow
        interpolator
      - ``timing_*``, ``cdc_ted_*``, ``top_acquire_clock_*``,
@@ -5897,12 +5904,14 @@ are named where they carry the check.
      - passing
    * - Max-log demapper, 4-bit LLRs, label table, AXI4-Stream output
      - ``demap_*``, ``top_e2e_*``, ``top_fmt_*``
-     - passing
+     - passing, with ``top_fmt_qam32_large`` (lock time) and
+       ``top_fmt_qam32_small`` (penalty) known failures
    * - Formats of each build, 64QAM refused in the small build
      - ``top_fmt_*``, ``top_acquire_qam*``, ``ctrl_regs_small``,
        ``top_regs_small``
-     - passing, large-build 32QAM known failure (``top_fmt_qam32_large``
-       lock time, ``top_acquire_qam32_large`` BER after lock)
+     - passing, with the 32QAM known failures ``top_fmt_qam32_large`` (lock
+       time), ``top_acquire_qam32_large`` (BER after lock) and
+       ``top_fmt_qam32_small`` (penalty)
    * - Monitor: EVM SNR, pilot bit errors, tap readback, loss-of-lock and
        slip counters
      - ``ctrl_monitor``, ``top_regs_*``, ``top_monitor_*``
@@ -5911,14 +5920,17 @@ are named where they carry the check.
      - ``ctrl_cold*``, ``ctrl_random*``, ``top_acquire_*``,
        ``top_loops_signal_*``, ``top_loops_frame_*``, ``top_loops_range_*``,
        ``top_loops_slip_*``
-     - passing
+     - passing, with ``top_acquire_qam32_large`` (BER after lock) and
+       ``top_acquire_burst_p32`` and ``top_acquire_burst_small`` (saturation
+       burst) known failures
    * - APB4 register file and the C register header
      - ``ctrl_regs*``, ``top_regs_*``
      - passing
    * - Every setting shadowed and committed at a named superframe
      - ``ctrl_commit*``, ``top_regs_*``, ``top_reconfig_*``, proofs
        ``msl_commit`` and ``msl_chain``
-     - passing
+     - passing, with the five ``top_reconfig_*`` known failures of the
+       dispersion-bank row, which fail on their BER ratio or on lock
    * - Full symbol rate with no input stall
      - every top-level test (missing blocks, bubbles and input stalls are
        counted)
@@ -5932,24 +5944,35 @@ are named where they carry the check.
      - passing
    * - Model within 0.3 dB of its floating-point twin at BER 1e-2
      - ``make accuracy``, ``model_rx_accuracy``, ``model_cpr_accuracy``
-     - passing
+     - passing. In the last ``make regress`` the post-check of
+       ``model_rx_accuracy`` failed, because the ``python3`` first on the
+       path lacked SciPy, and it passed on the same log with
+       ``/usr/bin/python3``.
    * - Penalty against theory on the acceptance channel
      - ``make penalty``, ``top_fmt_*``
      - every format within its budget at BER 1e-3 in ``make penalty``,
        small-build 32QAM over it on one channel draw (1.69 dB), with the
        large-build 64QAM floor as a known issue and ``top_fmt_qam32_large``
-       (lock time) as a known failure
+       (lock time) and ``top_fmt_qam32_small`` (1.68 dB against its bound of
+       1.60 dB, 1.60 to 1.84 dB over ten channel seeds) as known failures
    * - Reconfiguration: no LLR after the boundary from the old setting, lock
        kept, BER within 1.5 times steady state
      - ``top_reconfig_*``, ``top_switch_*``, ``msl_demap_setting_chk``
-     - format and window passing, bank change known failure beyond half a
-       sample and at 2.5 GHz for P = 32
+     - format and window passing, bank change as in the dispersion-bank
+       row, with its five ``top_reconfig_*`` known failures
    * - Cold start and relock within 2,000,000 symbols at the full offset
        range
-     - ``top_acquire_*``, ``acquire_*``, ``make acquisition``
-     - passing in every format, ``top_acquire_qam32_large`` (BER after
-       lock) and ``top_acquire_burst_p32`` and ``top_acquire_burst_small``
-       (saturation burst) known failures
+     - ``top_acquire_*``, ``acquire_*``, ``top_live_start_*``,
+       ``top_live_unshaped_start_*``, ``make acquisition``
+     - passing, with these known failures: ``top_acquire_qam32_large`` (BER
+       after lock), ``top_acquire_burst_p32`` and ``top_acquire_burst_small``
+       (saturation burst), ``top_live_start_qam16_*`` (a 20-cycle CMA step
+       that hands RDE unconverged taps, lock at a BER of 0.25) and
+       ``top_live_unshaped_start_qpsk_large`` (unshaped QPSK, one draw of
+       four stays in the frame step). ``make acquisition`` passed in full on
+       an earlier tree and was not run in full after the three-stage coarse
+       estimate, and its large-build loops scenario, run alone, fails its
+       two slip alignment checks.
    * - Every lane of a block uses the same committed setting
      - ``msl_demap_setting_chk``, ``msl_commit_travel_chk``,
        ``msl_commit_chain_chk`` in every test that holds them
@@ -5969,7 +5992,8 @@ are named where they carry the check.
      - passing
    * - A change with the covariance sums mid-window
      - ``cpr_window_*``, ``cpr_pairs_*``, ``top_reconfig_*``
-     - passing
+     - passing, with the five ``top_reconfig_*`` known failures of the
+       dispersion-bank row (bank changes)
    * - 32QAM symbol exactly on L
      - ``cpr_limit_exact_*``
      - passing
@@ -5977,16 +6001,25 @@ are named where they carry the check.
      - ``freq_coarse_edge_p32``, ``top_acquire_plus_*``,
        ``top_acquire_minus_*``, ``top_reconfig_plus_*``,
        ``top_reconfig_minus_*``
-     - passing, ``top_reconfig_minus_small`` known failure (bank change)
+     - passing, with ``top_reconfig_minus_small`` listed (bank change of
+       one sample, passed in the last ``make regress``)
    * - ADC saturation bursts during a bank swap
      - ``cdc_*``, ``top_reconfig_plus_*``, ``top_reconfig_minus_*``,
        ``top_reconfig_half_plus_*``, ``top_reconfig_half_minus_*``
-     - passing in the small and large builds, ``top_reconfig_half_plus_p32``
-       and ``top_reconfig_half_minus_p32`` known failures (2.5 GHz at
-       P = 32)
+     - passing in the small and large builds, with
+       ``top_reconfig_half_plus_p32`` and ``top_reconfig_half_minus_p32``
+       (2.5 GHz at P = 32) known failures and ``top_reconfig_minus_small``
+       listed (bank change of one sample, passed in the last
+       ``make regress``)
    * - Core reset alone in mid-traffic, access in the first cycle after it
-     - ``ctrl_reset_core``, ``top_reset_core_*``, ``top_regs_*``
-     - passing
+     - ``ctrl_reset_core``, ``top_reset_core_*``, ``top_regs_*``,
+       ``top_live_reset_core_*``, ``top_live_unshaped_reset_core_*``
+     - passing, with ``top_live_reset_core_qam16_*`` (a 20-cycle CMA step
+       that hands RDE unconverged taps, lock at a BER of 0.25) and
+       ``top_live_unshaped_reset_core_qpsk_small`` and
+       ``top_live_unshaped_reset_core_qpsk_large`` (unshaped QPSK, one draw
+       of four stays in the frame step) known failures, which fail in
+       acquisition and not in the reset
    * - Core reset with a commit pending, staged or travelling
      - ``ctrl_reset_commit*``, ``top_reset_commit_p32*``, proof
        ``msl_chain``
