@@ -447,8 +447,9 @@ history for the gradient (2G + T - 2 samples per polarization, 1800 bits per
 cycle in the large build) is kept in an ``msl_ram_1r1w`` of 64 words, and the
 radius error, or the pin error of a DD block, is delayed by L_FRQ +
 L_CPR_ERR - 7 cycles in a second one of 32 words (64 at P = 32). The pin turn
-of a block takes three stages beside the filter (centre-tap products, pair
-sums, determinant signs) and travels with the block controls.
+of a block takes four stages beside the filter (a registered copy of the
+centre taps, their products, pair sums and determinant signs) and travels with
+the block controls.
 
 The format gain is one 16x16 product per accumulator part in the tap bank
 (120 in the large build), selected in place of the update sum. Each word of

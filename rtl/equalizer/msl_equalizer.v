@@ -161,11 +161,12 @@ module msl_equalizer (
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [W_PROD-1:0] eq_det_prod[0:7];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [W_PROD-3:0] eq_det_prod_t1[0:7];
-  reg signed [W_PROD-2:0] eq_det_part_t2[0:3];
+  reg signed [W_TAP-1:0] eq_ctr_t1[0:7];
+  reg signed [W_PROD-3:0] eq_det_prod_t2[0:7];
+  reg signed [W_PROD-2:0] eq_det_part_t3[0:3];
   wire signed [W_PROD-1:0] eq_det_re;
   wire signed [W_PROD-1:0] eq_det_im;
-  reg [RAD_STAGE:2] eq_turn_pipe;
+  reg [RAD_STAGE:3] eq_turn_pipe;
   wire [2*W_ERR_BUS-1:0] eq_cpr_err;
   wire [2*W_ERR_BUS-1:0] eq_dd_err;
   wire [W_CTL-1:0] eq_ctl_err;
@@ -311,41 +312,50 @@ module msl_equalizer (
     end
   endgenerate
 
+  // Copy the centre taps, because a 16x16 product needs nearly the whole cycle and the taps reach
+  // it through the buffer tree that carries them to every lane. The turn pipe is a stage shorter.
+  always @(posedge clk) begin : p_ctr
+    integer term;
+    for (term = 0; term < 8; term = term + 1) begin
+      eq_ctr_t1[term] <= eq_ctr[term];
+    end
+  end
+
   // Multiply for the determinant xx yy - xy yx of the centre taps
-  assign eq_det_prod[0] = eq_ctr[0] * eq_ctr[6];
-  assign eq_det_prod[1] = eq_ctr[1] * eq_ctr[7];
-  assign eq_det_prod[2] = eq_ctr[2] * eq_ctr[4];
-  assign eq_det_prod[3] = eq_ctr[3] * eq_ctr[5];
-  assign eq_det_prod[4] = eq_ctr[0] * eq_ctr[7];
-  assign eq_det_prod[5] = eq_ctr[1] * eq_ctr[6];
-  assign eq_det_prod[6] = eq_ctr[2] * eq_ctr[5];
-  assign eq_det_prod[7] = eq_ctr[3] * eq_ctr[4];
+  assign eq_det_prod[0] = eq_ctr_t1[0] * eq_ctr_t1[6];
+  assign eq_det_prod[1] = eq_ctr_t1[1] * eq_ctr_t1[7];
+  assign eq_det_prod[2] = eq_ctr_t1[2] * eq_ctr_t1[4];
+  assign eq_det_prod[3] = eq_ctr_t1[3] * eq_ctr_t1[5];
+  assign eq_det_prod[4] = eq_ctr_t1[0] * eq_ctr_t1[7];
+  assign eq_det_prod[5] = eq_ctr_t1[1] * eq_ctr_t1[6];
+  assign eq_det_prod[6] = eq_ctr_t1[2] * eq_ctr_t1[5];
+  assign eq_det_prod[7] = eq_ctr_t1[3] * eq_ctr_t1[4];
 
   // Drop two bits of each product so that the adds below stay within 32 bits
   always @(posedge clk) begin : p_det_prod
     integer term;
     for (term = 0; term < 8; term = term + 1) begin
-      eq_det_prod_t1[term] <= eq_det_prod[term][W_PROD-1:2];
+      eq_det_prod_t2[term] <= eq_det_prod[term][W_PROD-1:2];
     end
   end
 
   // Add the product pairs
   always @(posedge clk) begin
-    eq_det_part_t2[0] <= eq_det_prod_t1[0] - eq_det_prod_t1[1];
-    eq_det_part_t2[1] <= eq_det_prod_t1[2] - eq_det_prod_t1[3];
-    eq_det_part_t2[2] <= eq_det_prod_t1[4] + eq_det_prod_t1[5];
-    eq_det_part_t2[3] <= eq_det_prod_t1[6] + eq_det_prod_t1[7];
+    eq_det_part_t3[0] <= eq_det_prod_t2[0] - eq_det_prod_t2[1];
+    eq_det_part_t3[1] <= eq_det_prod_t2[2] - eq_det_prod_t2[3];
+    eq_det_part_t3[2] <= eq_det_prod_t2[4] + eq_det_prod_t2[5];
+    eq_det_part_t3[3] <= eq_det_prod_t2[6] + eq_det_prod_t2[7];
   end
 
-  assign eq_det_re = eq_det_part_t2[0] - eq_det_part_t2[1];
-  assign eq_det_im = eq_det_part_t2[2] - eq_det_part_t2[3];
+  assign eq_det_re = eq_det_part_t3[0] - eq_det_part_t3[1];
+  assign eq_det_im = eq_det_part_t3[2] - eq_det_part_t3[3];
 
   // Carry the pin turn of the block to the radius error stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eq_turn_pipe <= {(RAD_STAGE - 1) {1'b0}};
+      eq_turn_pipe <= {(RAD_STAGE - 2) {1'b0}};
     end else begin
-      eq_turn_pipe <= {eq_turn_pipe[RAD_STAGE-1:2], eq_det_re[W_PROD-1] == eq_det_im[W_PROD-1]};
+      eq_turn_pipe <= {eq_turn_pipe[RAD_STAGE-1:3], eq_det_re[W_PROD-1] == eq_det_im[W_PROD-1]};
     end
   end
 
