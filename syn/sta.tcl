@@ -23,6 +23,7 @@ report_check_types -max_slew -max_capacitance -violators > $out.drv
 # Name a flop of the worst path after the register net on its output or input,
 # because abc leaves most flop outputs with generated names
 proc register_name {pin} {
+  if {[$pin is_top_level_port]} { return [get_full_name $pin] }
   if {[catch {get_cells -of_objects $pin} cell] || $cell eq ""} { return [get_full_name $pin] }
   if {![string match *DFF* [get_property $cell ref_name]]} { return [get_full_name $pin] }
   foreach side {output input} {

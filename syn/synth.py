@@ -75,8 +75,9 @@ def declared_parameters():
 
 
 class Flow:
-    def __init__(self, out, jobs, synth_limit, sta_limit, reuse=False):
+    def __init__(self, out, jobs, synth_limit, sta_limit, reuse=False, gigabytes=GIGABYTES):
         self.out = out
+        self.gigabytes = gigabytes
         self.reuse = reuse
         self.lib_dir = os.path.join(out, "lib")
         self.jobs = jobs
@@ -91,10 +92,11 @@ class Flow:
     def run(self, tool, command, env, log_path):
         """Run one tool niced, limited in memory and processor seconds, and account for it."""
         limit = self.limits[tool]
+        memory = self.gigabytes << 30
 
         def restrict():
             os.nice(10)
-            resource.setrlimit(resource.RLIMIT_AS, (GIGABYTES << 30, GIGABYTES << 30))
+            resource.setrlimit(resource.RLIMIT_AS, (memory, memory))
             resource.setrlimit(resource.RLIMIT_CPU, (limit, limit + 10))
 
         with open(log_path, "w") as handle:
@@ -316,13 +318,15 @@ def main():
                         help="processor seconds for each synthesis run")
     parser.add_argument("--sta-limit", type=int, default=900,
                         help="processor seconds for each timing run")
+    parser.add_argument("--gigabytes", type=int, default=GIGABYTES,
+                        help="memory of each tool run, in GB")
     parser.add_argument("--reuse", action="store_true",
                         help="keep the results of an earlier run that are newer than their sources")
     args = parser.parse_args()
 
     started = time.time()
     out = os.path.abspath(args.out)
-    flow = Flow(out, args.jobs, args.synth_limit, args.sta_limit, args.reuse)
+    flow = Flow(out, args.jobs, args.synth_limit, args.sta_limit, args.reuse, args.gigabytes)
     roots = [(build, f"{args.top}_{build}", args.top) for build in args.builds]
     log(f"synthesizing {args.top} of the {' and '.join(args.builds)} builds with {args.jobs} jobs")
     flow.execute(roots, args.params)
