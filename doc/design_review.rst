@@ -428,6 +428,18 @@ requirements and the changed design worked cases through it.
        frequency unit tests fail on a copy with the registers and without the
        tree change. A copy that selects with the stage of one cycle later
        passes them, because every change of S falls inside the blank count.
+   * - Large build at 480 MHz. The eight 16x16 products of the equalizer's
+       pin determinant take the centre taps from the tap bank through the
+       buffer tree that carries the taps to every lane, and the unit timed at
+       -27.1 ps.
+     - high
+     - The centre taps are registered before the products and the turn pipe
+       is one stage shorter, so the pin of a block is still formed from the
+       taps that filter it.
+     - ``make synth SYNTH_TOP=msl_equalizer`` (260.0, 156.9 and 228.4 ps),
+       ``eq_*`` in every build. A copy with the turn pipe at its old length
+       fails ``eq_pin_p32``, ``eq_dd_p32``, ``eq_random_p32`` and
+       ``eq_pin_small``.
 
 Reset settings
 --------------

@@ -125,9 +125,9 @@ Runs of the present flow
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The present flow was run on single units only, each from an empty build
-folder on a machine with 8 cores, at a load of about 20 except the
-frequency unit, which ran at a load of about 5. Every module of these runs
-was synthesized and timed, and none has a negative slack.
+folder on a machine with 8 cores shared with other jobs, at loads between
+about 5 and 20. Every module of these runs was synthesized and timed, and
+none has a negative slack.
 
 .. list-table::
    :header-rows: 1
@@ -174,6 +174,41 @@ was synthesized and timed, and none has a negative slack.
      - 128.2, 203.1 and 29.6 (``msl_freq``)
      - 164
      - 311
+   * - ``msl_equalizer``, large, small and P = 32
+     - ``make synth SYNTH_TOP=msl_equalizer SYNTH_BUILDS="large small p32" SYNTH_JOBS=2``
+     - 15
+     - 27,535,585, 11,156,288 and 8,903,063
+     - 150.9, 96.8 and 150.9 (``msl_eq_tap_bank``), unit 260.0, 156.9 and 228.4
+     - 900
+     - 1,596
+   * - ``msl_ingest``, small and large
+     - ``make synth SYNTH_TOP=msl_ingest SYNTH_BUILDS=small SYNTH_JOBS=2``, then ``large`` at one job
+     - 5 each
+     - 1,784,464 and 3,459,524
+     - 508.3 (``msl_ingest``) and 531.5 (``msl_ing_lane``)
+     - 56 and 204
+     - 98 and 203
+   * - ``msl_timing``, small and large
+     - as above, ``SYNTH_TOP=msl_timing``
+     - 4 each
+     - 1,481,349 and 2,962,201
+     - 367.9 and 320.9 (``msl_tim_nco``)
+     - 61 and 175
+     - 67 and 177
+   * - ``msl_demap``, small and large
+     - as above, ``SYNTH_TOP=msl_demap``
+     - 2 each
+     - 4,392,518 and 18,799,567
+     - 324.2 and 347.5 (``msl_demap``)
+     - 63 and 154
+     - 67 and 158
+   * - ``msl_cpr``, small and large
+     - ``make synth SYNTH_TOP=msl_cpr SYNTH_BUILDS=small SYNTH_JOBS=2``, memory raised to 9 and 14 GB
+     - 12 each
+     - 2,571,058 and 5,040,260
+     - 219.5 and 174.8 (``msl_cpr``)
+     - 715 and 1,531
+     - 842 and 1,738
 
 The ``msl_cdc`` run gives the same figures for every module as an earlier
 run of the same tree, which took 946 s of wall time. Its unit and FFT cores were
@@ -1519,6 +1554,31 @@ and at P = 32, on the path from the stage register (``frq_stage_pipe``)
 through a buffer tree and the select into ``earlier_re`` of the coarse pairs.
 The drift rescale, unchanged by the fix, is the first path to look at after
 placement.
+
+Every multiplier of the design was then checked for logic in front of it in
+the same cycle, by reading the RTL and with the single-unit runs of the
+table above. One more case failed. The eight 16x16 products of the
+equalizer's pin determinant took the centre taps from the tap bank, whose
+timing model gives 287 ps from the clock to ``taps``, through the buffer
+tree that carries the taps to every lane, and ``make synth
+SYNTH_TOP=msl_equalizer SYNTH_BUILDS=large`` timed ``msl_equalizer`` at
+-27.1 ps (118.5 ps small). The centre taps are now registered before the
+products and the turn pipe is one stage shorter, so the unit's cycle counts
+are kept, and the unit has 260.0 ps large, 156.9 ps small and 228.4 ps at
+P = 32. No other multiplier has less than 50 ps. The closest paths that the
+survey found are the rescale product of ``msl_eq_tap_bank`` (96.8 ps small,
+no logic in front of it), the format fan-out through a chain of buffers into
+``msl_cpr_decide`` in the large carrier recovery (174.8 ps), and the rounding
+after the products of ``msl_freq_quartic`` (81.9 ps). The dispersion unit has
+been timed with the present flow at P = 32 only.
+
+Yosys needs 5.2 GB for the small carrier recovery unit and 10.2 GB for the
+large one, above the 5 GB that ``syn/synth.py`` gives each tool run by
+default, so ``make synth SYNTH_TOP=msl_cpr`` needs ``SYNTH_FLAGS="--gigabytes
+14"``. The large run used 1,254 of its 1,500 processor seconds in Yosys. The
+figures of the table come from a copy of the tree with the memory limit
+raised and with the port check that ``syn/sta.tcl`` now has, because the
+worst path of ``msl_cpr_ctrl`` starts at an input port.
 
 On the RTL of commit 3ef6029, ``make gate GATE_UNITS=ctrl GATE_TOP="ctrl
 frame freq ingest" GATE_JOBS=1 GATE_FLAGS="--lanes --reuse --gigabytes 8"``

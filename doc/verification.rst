@@ -297,20 +297,19 @@ the large build in 202 s.
 Regression
 ----------
 
-``make regress JOBS=6`` ran to the end on the tree whose last commit is "Give
-the live-signal tests an unshaped channel that shows the reset fault", on an
-8-core machine that a ``.ci/run`` shared for 48 minutes. It took 1 h 37 min
-of wall time and 23,193 processor seconds (22,719 user and 474 system). Of
-the 349 tests, 329 passed and 20 failed. Nineteen of the failures are in
-``dv/known_failures.list``, and the listed ``top_reconfig_minus_small``
-passed. The one failure outside the list is the post-check of
-``model_rx_accuracy``, whose simulation passed but whose
-``dv/units/model_rx/ber_theory.py`` could not import SciPy from the
-``python3`` first on this machine's path. With ``/usr/bin/python3``, which
-``.ci/run`` installs SciPy for and uses, the same post-check on the same
-``sim.log`` passed for every format of both builds. The present tree differs
-from that run only in running ``top_live_unshaped_start_qpsk_p32`` in the CI
-tier.
+``make regress JOBS=5`` ran to the end on the tree whose last commit is
+"Register the coarse pair operands after their stage select", with
+``PYTHON=/usr/bin/python3``, on an 8-core machine shared with synthesis
+runs, a gate-level run and a ``.ci/run``. It took 1 h 48 min 36 s of wall
+time and 22,537 processor seconds (22,261 user and 277 system), 4,616 of
+them in testbench builds. Of the 349 tests, 330 passed and 19 failed, and
+every failure is in ``dv/known_failures.list``. The listed
+``top_reconfig_minus_small`` passed. The present tree differs from that run
+in the equalizer, whose centre taps are registered before the pin
+determinant products with the turn pipe one stage shorter. That change keeps
+every cycle count, the 24 ``eq_*`` tests passed on it in every build, and
+the CI tier ran on it (CI budget and coverage), but the whole regression was
+not run on it again.
 
 In the table, a test of ``dv/known_failures.list`` is marked listed, and the
 times are those of the simulation alone.
@@ -326,7 +325,7 @@ times are those of the simulation alone.
    * - ``fft_large``
      - large
      - PASS
-     - 2
+     - 1
      - 1
    * - ``fft_p32``
      - P = 32
@@ -336,8 +335,8 @@ times are those of the simulation alone.
    * - ``ctrl_regs``
      - large
      - PASS
-     - 1
-     - 1
+     - 0
+     - 0
    * - ``ctrl_random_p32``
      - P = 32
      - PASS
@@ -366,18 +365,18 @@ times are those of the simulation alone.
    * - ``eq_random_p32``
      - P = 32
      - PASS
-     - 13
-     - 13
+     - 12
+     - 12
    * - ``timing_p32``
      - P = 32
      - PASS
-     - 1
-     - 1
+     - 0
+     - 0
    * - ``model_self_test``
      - P = 32
      - PASS
-     - 14
-     - 14
+     - 11
+     - 11
    * - ``model_symbol_self_test``
      - P = 32
      - PASS
@@ -386,13 +385,13 @@ times are those of the simulation alone.
    * - ``top_e2e_small``
      - small
      - PASS
-     - 25
-     - 25
+     - 36
+     - 36
    * - ``top_e2e_large``
      - large
      - PASS
-     - 389
-     - 163
+     - 142
+     - 140
    * - ``frame_p32``
      - P = 32
      - PASS
@@ -401,13 +400,13 @@ times are those of the simulation alone.
    * - ``frame_small``
      - small
      - PASS
-     - 4
+     - 2
      - 2
    * - ``cpr_random_p32``
      - P = 32
      - PASS
-     - 3
-     - 3
+     - 2
+     - 2
    * - ``cpr_limit_exact_p32``
      - P = 32
      - PASS
@@ -421,12 +420,12 @@ times are those of the simulation alone.
    * - ``cpr_bias_p32``
      - P = 32
      - PASS
-     - 19
-     - 18
+     - 17
+     - 17
    * - ``cpr_slip_p32``
      - P = 32
      - PASS
-     - 11
+     - 10
      - 10
    * - ``cpr_dropout_p32``
      - P = 32
@@ -441,7 +440,7 @@ times are those of the simulation alone.
    * - ``cdc_large``
      - large
      - PASS
-     - 17
+     - 13
      - 13
    * - ``cdc_p32``
      - P = 32
@@ -451,23 +450,23 @@ times are those of the simulation alone.
    * - ``cdc_ted_large``
      - large
      - PASS
-     - 22
-     - 20
+     - 18
+     - 18
    * - ``top_regs_p32``
      - P = 32
      - PASS
-     - 21
-     - 21
+     - 31
+     - 31
    * - ``top_monitor_p32``
      - P = 32
      - PASS
-     - 62
-     - 60
+     - 83
+     - 83
    * - ``demap_large``
      - large
      - PASS
-     - 66
-     - 60
+     - 69
+     - 69
    * - ``ram_macro``
      - p32_macros
      - PASS
@@ -476,53 +475,53 @@ times are those of the simulation alone.
    * - ``acquire_large``
      - P = 32
      - PASS
-     - 35
-     - 34
+     - 30
+     - 30
    * - ``top_reset_bus_backpressure_reset_core_large``
      - large
      - PASS
-     - 702
-     - 312
+     - 284
+     - 282
    * - ``top_fmt_qpsk_p32``
      - P = 32
      - PASS
-     - 15
-     - 15
+     - 23
+     - 23
    * - ``top_acquire_small``
      - small
      - PASS
-     - 41
-     - 33
+     - 44
+     - 44
    * - ``top_acquire_burst_p32``
      - P = 32
      - FAIL, listed
-     - 13
-     - 13
+     - 18
+     - 18
    * - ``top_slips_p32``
      - P = 32
      - PASS
-     - 12
-     - 12
+     - 16
+     - 16
    * - ``top_slip_switch_p32``
      - P = 32
      - PASS
-     - 13
-     - 13
+     - 17
+     - 17
    * - ``top_loops_exchanged_p32``
      - P = 32
      - PASS
-     - 11
-     - 11
+     - 14
+     - 14
    * - ``top_reconfig_p32``
      - P = 32
      - PASS
-     - 53
-     - 39
+     - 44
+     - 44
    * - ``top_reconfig_half_p32``
      - P = 32
      - PASS
-     - 66
-     - 41
+     - 46
+     - 46
    * - ``freq_steps_p32``
      - P = 32
      - PASS
@@ -551,8 +550,8 @@ times are those of the simulation alone.
    * - ``demap_p32``
      - P = 32
      - PASS
-     - 34
-     - 34
+     - 37
+     - 37
    * - ``ctrl_meet``
      - large
      - PASS
@@ -591,8 +590,13 @@ times are those of the simulation alone.
    * - ``top_live_unshaped_start_qam16_p32``
      - P = 32
      - PASS
-     - 70
-     - 39
+     - 46
+     - 46
+   * - ``top_live_unshaped_start_qpsk_p32``
+     - P = 32
+     - PASS
+     - 15
+     - 15
    * - ``fft_small``
      - small
      - PASS
@@ -622,7 +626,7 @@ times are those of the simulation alone.
      - small
      - PASS
      - 1
-     - 0
+     - 1
    * - ``ctrl_commit_small``
      - small
      - PASS
@@ -646,7 +650,7 @@ times are those of the simulation alone.
    * - ``ingest_small``
      - small
      - PASS
-     - 1
+     - 0
      - 0
    * - ``ingest_large``
      - large
@@ -721,13 +725,13 @@ times are those of the simulation alone.
    * - ``freq_random_small``
      - small
      - PASS
-     - 5
+     - 3
      - 3
    * - ``freq_coarse_qpsk_zero_large``
      - large
      - PASS
-     - 0
-     - 0
+     - 1
+     - 1
    * - ``freq_coarse_qpsk_plus_large``
      - large
      - PASS
@@ -737,47 +741,47 @@ times are those of the simulation alone.
      - large
      - PASS
      - 4
-     - 3
+     - 4
    * - ``freq_coarse_qam16_zero_large``
      - large
      - PASS
      - 4
-     - 3
+     - 4
    * - ``freq_coarse_qam16_plus_large``
      - large
      - PASS
      - 4
-     - 3
+     - 4
    * - ``freq_coarse_qam32_minus_large``
      - large
      - PASS
      - 4
-     - 3
+     - 4
    * - ``freq_coarse_qam32_zero_large``
      - large
      - PASS
      - 4
-     - 3
+     - 4
    * - ``freq_coarse_qam32_plus_large``
      - large
      - PASS
-     - 3
-     - 3
+     - 4
+     - 4
    * - ``freq_coarse_qam64_minus_large``
      - large
      - PASS
-     - 3
-     - 3
+     - 4
+     - 4
    * - ``freq_coarse_qam64_zero_large``
      - large
      - PASS
      - 4
-     - 3
+     - 4
    * - ``freq_coarse_qam64_plus_large``
      - large
      - PASS
      - 4
-     - 3
+     - 4
    * - ``freq_coarse_qpsk_minus_small``
      - small
      - PASS
@@ -791,7 +795,7 @@ times are those of the simulation alone.
    * - ``freq_coarse_qam16_minus_small``
      - small
      - PASS
-     - 3
+     - 2
      - 2
    * - ``freq_coarse_qam16_zero_small``
      - small
@@ -806,7 +810,7 @@ times are those of the simulation alone.
    * - ``freq_coarse_qam32_minus_small``
      - small
      - PASS
-     - 3
+     - 2
      - 2
    * - ``freq_coarse_qam32_zero_small``
      - small
@@ -816,7 +820,7 @@ times are those of the simulation alone.
    * - ``freq_coarse_qam32_plus_small``
      - small
      - PASS
-     - 3
+     - 2
      - 2
    * - ``eq_spike_p32``
      - P = 32
@@ -826,8 +830,8 @@ times are those of the simulation alone.
    * - ``eq_cma_p32``
      - P = 32
      - PASS
-     - 13
-     - 13
+     - 12
+     - 12
    * - ``eq_dd_p32``
      - P = 32
      - PASS
@@ -841,63 +845,63 @@ times are those of the simulation alone.
    * - ``eq_spike_small``
      - small
      - PASS
-     - 9
+     - 4
      - 4
    * - ``eq_snap_small``
      - small
      - PASS
-     - 8
+     - 4
      - 4
    * - ``eq_cma_small``
      - small
      - PASS
-     - 34
-     - 18
+     - 15
+     - 15
    * - ``eq_dd_small``
      - small
      - PASS
-     - 8
+     - 4
      - 4
    * - ``eq_random_small``
      - small
      - PASS
-     - 34
-     - 17
+     - 15
+     - 15
    * - ``eq_rings_small``
      - small
      - PASS
-     - 8
-     - 6
+     - 5
+     - 5
    * - ``eq_spike_large``
      - large
      - PASS
-     - 14
+     - 10
      - 10
    * - ``eq_snap_large``
      - large
      - PASS
-     - 14
+     - 10
      - 10
    * - ``eq_cma_large``
      - large
      - PASS
-     - 53
-     - 39
+     - 41
+     - 41
    * - ``eq_dd_large``
      - large
      - PASS
-     - 13
+     - 10
      - 10
    * - ``eq_random_large``
      - large
      - PASS
-     - 55
-     - 38
+     - 41
+     - 41
    * - ``eq_rings_large``
      - large
      - PASS
-     - 21
-     - 13
+     - 14
+     - 14
    * - ``timing_small``
      - small
      - PASS
@@ -916,28 +920,28 @@ times are those of the simulation alone.
    * - ``top_e2e_p32``
      - P = 32
      - PASS
-     - 21
-     - 11
+     - 13
+     - 13
    * - ``top_reset_core_p32``
      - P = 32
      - PASS
-     - 34
-     - 22
+     - 26
+     - 26
    * - ``top_reset_bus_p32``
      - P = 32
      - PASS
-     - 20
+     - 13
      - 13
    * - ``top_backpressure_p32``
      - P = 32
      - PASS
-     - 19
-     - 12
+     - 14
+     - 14
    * - ``frame_large``
      - large
      - PASS
-     - 6
-     - 3
+     - 2
+     - 2
    * - ``cpr_sweep_p32``
      - P = 32
      - PASS
@@ -956,23 +960,23 @@ times are those of the simulation alone.
    * - ``cpr_sweep_large``
      - large
      - PASS
-     - 4
-     - 3
+     - 2
+     - 2
    * - ``cpr_limit_large``
      - large
      - PASS
-     - 1
-     - 1
+     - 0
+     - 0
    * - ``cpr_window_large``
      - large
      - PASS
-     - 1
+     - 0
      - 0
    * - ``cpr_random_large``
      - large
      - PASS
-     - 25
-     - 14
+     - 10
+     - 10
    * - ``cpr_sweep_small``
      - small
      - PASS
@@ -991,18 +995,18 @@ times are those of the simulation alone.
    * - ``cpr_random_small``
      - small
      - PASS
-     - 6
-     - 6
+     - 4
+     - 4
    * - ``demap_small``
      - small
      - PASS
-     - 26
-     - 26
+     - 23
+     - 23
    * - ``demap_long_large``
      - large
      - PASS
-     - 105
-     - 99
+     - 110
+     - 110
    * - ``ingest_p32_seed2``
      - P = 32
      - PASS
@@ -1016,8 +1020,8 @@ times are those of the simulation alone.
    * - ``cdc_small``
      - small
      - PASS
-     - 6
-     - 4
+     - 3
+     - 3
    * - ``cdc_p32_b``
      - P = 32
      - PASS
@@ -1026,8 +1030,8 @@ times are those of the simulation alone.
    * - ``cdc_ted_small``
      - small
      - PASS
-     - 13
-     - 7
+     - 5
+     - 5
    * - ``frame_slips_p32``
      - P = 32
      - PASS
@@ -1036,28 +1040,28 @@ times are those of the simulation alone.
    * - ``frame_slips_small``
      - small
      - PASS
-     - 1
+     - 0
      - 0
    * - ``frame_slips_large``
      - large
      - PASS
-     - 2
+     - 1
      - 1
    * - ``cpr_pairs_p32``
      - P = 32
      - PASS
-     - 3
-     - 3
+     - 2
+     - 2
    * - ``cpr_pairs_small``
      - small
      - PASS
-     - 3
-     - 3
+     - 2
+     - 2
    * - ``cpr_pairs_large``
      - large
      - PASS
-     - 6
-     - 4
+     - 3
+     - 3
    * - ``frame_switch_p32``
      - P = 32
      - PASS
@@ -1066,18 +1070,18 @@ times are those of the simulation alone.
    * - ``frame_switch_small``
      - small
      - PASS
-     - 2
+     - 1
      - 1
    * - ``frame_switch_large``
      - large
      - PASS
-     - 2
+     - 1
      - 1
    * - ``acquire_small``
      - P = 32
      - PASS
-     - 17
-     - 17
+     - 15
+     - 15
    * - ``ctrl_cold_p32``
      - P = 32
      - PASS
@@ -1091,8 +1095,8 @@ times are those of the simulation alone.
    * - ``acquire_range_large``
      - P = 32
      - PASS
-     - 46
-     - 44
+     - 41
+     - 41
    * - ``acquire_range_small``
      - P = 32
      - PASS
@@ -1102,122 +1106,122 @@ times are those of the simulation alone.
      - P = 32
      - PASS
      - 34
-     - 32
+     - 34
    * - ``acquire_exchanged_small``
      - P = 32
      - PASS
      - 16
-     - 15
+     - 16
    * - ``top_fmt_qam16_p32``
      - P = 32
      - PASS
-     - 33
+     - 19
      - 19
    * - ``top_fmt_qam32_p32``
      - P = 32
      - PASS
-     - 42
      - 27
+     - 26
    * - ``top_fmt_qam64_p32``
      - P = 32
      - PASS
-     - 36
-     - 22
+     - 23
+     - 23
    * - ``cpr_reset_p32``
      - P = 32
      - PASS
-     - 5
-     - 5
+     - 4
+     - 4
    * - ``cpr_reset_small``
      - small
      - PASS
-     - 8
-     - 8
+     - 6
+     - 6
    * - ``cpr_reset_large``
      - large
      - PASS
-     - 31
-     - 17
+     - 13
+     - 13
    * - ``top_acquire_large``
      - large
      - PASS
-     - 364
-     - 150
+     - 125
+     - 124
    * - ``top_fmt_qpsk_small``
      - small
      - PASS
-     - 56
-     - 41
+     - 48
+     - 48
    * - ``top_fmt_qam16_small``
      - small
      - PASS
-     - 78
-     - 43
+     - 50
+     - 49
    * - ``top_fmt_qam32_small``
      - small
      - FAIL, listed
-     - 88
-     - 54
+     - 58
+     - 58
    * - ``top_fmt_qpsk_large``
      - large
      - PASS
-     - 410
-     - 187
+     - 178
+     - 178
    * - ``top_fmt_qam16_large``
      - large
      - PASS
-     - 413
-     - 190
+     - 180
+     - 180
    * - ``top_fmt_qam32_large``
      - large
      - FAIL, listed
-     - 399
-     - 161
+     - 151
+     - 151
    * - ``top_fmt_qam64_large``
      - large
      - PASS
-     - 474
-     - 212
+     - 200
+     - 200
    * - ``top_regs_small``
      - small
      - PASS
-     - 99
-     - 58
+     - 61
+     - 61
    * - ``top_monitor_small``
      - small
      - PASS
-     - 202
-     - 112
+     - 103
+     - 101
    * - ``top_regs_large``
      - large
      - PASS
-     - 499
-     - 239
+     - 238
+     - 238
    * - ``top_monitor_large``
      - large
      - PASS
-     - 449
-     - 327
+     - 321
+     - 319
    * - ``top_slips_small``
      - small
      - PASS
-     - 54
      - 40
+     - 39
    * - ``top_slip_switch_small``
      - small
      - PASS
-     - 82
-     - 52
+     - 39
+     - 39
    * - ``top_slips_large``
      - large
      - PASS
-     - 193
-     - 153
+     - 142
+     - 141
    * - ``top_slip_switch_large``
      - large
      - PASS
-     - 194
-     - 158
+     - 176
+     - 175
    * - ``cpr_limit_exact_small``
      - small
      - PASS
@@ -1226,158 +1230,158 @@ times are those of the simulation alone.
    * - ``cpr_limit_exact_large``
      - large
      - PASS
-     - 2
-     - 1
+     - 0
+     - 0
    * - ``top_loops_converge_p32``
      - P = 32
      - PASS
-     - 244
-     - 126
+     - 95
+     - 94
    * - ``top_loops_signal_p32``
      - P = 32
      - PASS
-     - 37
-     - 28
+     - 21
+     - 21
    * - ``top_loops_frame_p32``
      - P = 32
      - PASS
-     - 25
-     - 20
+     - 15
+     - 15
    * - ``top_loops_range_p32``
      - P = 32
      - PASS
-     - 55
-     - 33
+     - 26
+     - 26
    * - ``top_loops_slip_p32``
      - P = 32
      - PASS
-     - 40
-     - 23
+     - 19
+     - 18
    * - ``top_loops_ingest_p32``
      - P = 32
      - PASS
-     - 31
-     - 17
+     - 15
+     - 15
    * - ``top_loops_converge_small``
      - small
      - PASS
-     - 609
-     - 283
+     - 221
+     - 221
    * - ``top_loops_exchanged_small``
      - small
      - PASS
-     - 92
-     - 43
+     - 36
+     - 36
    * - ``top_loops_converge_large``
      - large
      - PASS
-     - 902
-     - 716
+     - 770
+     - 757
    * - ``top_loops_hold_qpsk_p32``
      - P = 32
      - PASS
-     - 108
-     - 50
+     - 44
+     - 44
    * - ``top_loops_hold_qpsk_small``
      - small
      - PASS
-     - 295
-     - 127
+     - 98
+     - 97
    * - ``top_reconfig_small``
      - small
      - PASS
-     - 239
-     - 100
+     - 78
+     - 78
    * - ``top_reconfig_plus_small``
      - small
      - PASS
-     - 178
-     - 81
+     - 67
+     - 67
    * - ``top_reconfig_minus_small``
      - small
      - PASS, listed
-     - 170
-     - 80
+     - 67
+     - 67
    * - ``top_reconfig_large``
      - large
      - PASS
-     - 252
-     - 238
+     - 286
+     - 282
    * - ``top_reconfig_plus_large``
      - large
      - PASS
-     - 247
-     - 222
+     - 261
+     - 253
    * - ``top_reconfig_minus_large``
      - large
      - PASS
-     - 389
-     - 246
+     - 242
+     - 242
    * - ``top_reconfig_half_plus_p32``
      - P = 32
      - FAIL, listed
-     - 265
-     - 108
+     - 89
+     - 88
    * - ``top_reconfig_half_minus_p32``
      - P = 32
      - FAIL, listed
-     - 264
-     - 110
+     - 88
+     - 87
    * - ``top_reconfig_half_edge_plus_p32``
      - P = 32
      - PASS
-     - 98
-     - 42
+     - 33
+     - 33
    * - ``top_reconfig_half_edge_minus_p32``
      - P = 32
      - PASS
-     - 92
-     - 39
+     - 32
+     - 32
    * - ``top_reconfig_half_small``
      - small
      - PASS
-     - 178
-     - 81
+     - 73
+     - 73
    * - ``top_reconfig_half_plus_small``
      - small
      - PASS
-     - 142
-     - 65
+     - 61
+     - 61
    * - ``top_reconfig_half_minus_small``
      - small
      - PASS
-     - 141
-     - 67
+     - 65
+     - 65
    * - ``top_reconfig_half_large``
      - large
      - PASS
-     - 400
-     - 261
+     - 266
+     - 266
    * - ``top_reconfig_half_plus_large``
      - large
      - PASS
-     - 247
-     - 235
+     - 240
+     - 240
    * - ``top_reconfig_half_minus_large``
      - large
      - PASS
-     - 226
-     - 226
+     - 238
+     - 238
    * - ``top_acquire_minus_large``
      - large
      - PASS
-     - 127
-     - 126
+     - 130
+     - 130
    * - ``top_acquire_zero_large``
      - large
      - PASS
-     - 128
-     - 127
+     - 131
+     - 129
    * - ``top_acquire_clock_minus_large``
      - large
      - PASS
-     - 121
-     - 120
+     - 119
+     - 118
    * - ``top_acquire_clock_plus_large``
      - large
      - PASS
@@ -1386,383 +1390,383 @@ times are those of the simulation alone.
    * - ``top_acquire_minus_small``
      - small
      - PASS
-     - 99
-     - 46
+     - 45
+     - 45
    * - ``top_acquire_zero_small``
      - small
      - PASS
-     - 102
+     - 46
      - 46
    * - ``top_acquire_clock_minus_small``
      - small
      - PASS
-     - 82
-     - 38
+     - 40
+     - 40
    * - ``top_acquire_clock_plus_small``
      - small
      - PASS
-     - 108
-     - 43
+     - 42
+     - 42
    * - ``top_acquire_plus_large``
      - large
      - PASS
-     - 134
-     - 134
+     - 128
+     - 128
    * - ``top_acquire_plus_small``
      - small
      - PASS
-     - 120
-     - 50
+     - 49
+     - 49
    * - ``top_loops_cd_edge_p32``
      - P = 32
      - PASS
-     - 49
-     - 22
+     - 16
+     - 16
    * - ``top_loops_signal_small``
      - small
      - PASS
-     - 164
-     - 67
+     - 65
+     - 65
    * - ``top_loops_frame_small``
      - small
      - PASS
-     - 127
-     - 48
+     - 45
+     - 45
    * - ``top_loops_range_small``
      - small
      - PASS
-     - 186
-     - 74
+     - 67
+     - 67
    * - ``top_loops_slip_small``
      - small
      - PASS
-     - 140
-     - 55
+     - 47
+     - 47
    * - ``top_loops_ingest_small``
      - small
      - PASS
-     - 120
-     - 46
+     - 44
+     - 44
    * - ``top_loops_cd_edge_small``
      - small
      - PASS
-     - 102
-     - 45
+     - 49
+     - 49
    * - ``top_loops_exchanged_large``
      - large
      - PASS
-     - 120
-     - 120
+     - 114
+     - 114
    * - ``top_loops_signal_large``
      - large
      - PASS
-     - 188
-     - 188
+     - 185
+     - 185
    * - ``top_loops_frame_large``
      - large
      - PASS
-     - 126
-     - 126
+     - 132
+     - 132
    * - ``top_loops_range_large``
      - large
      - PASS
-     - 245
-     - 245
+     - 266
+     - 265
    * - ``top_loops_slip_large``
      - large
      - PASS
-     - 127
-     - 127
+     - 138
+     - 138
    * - ``top_loops_ingest_large``
      - large
      - PASS
-     - 118
-     - 118
+     - 134
+     - 134
    * - ``top_loops_cd_edge_large``
      - large
      - PASS
-     - 131
-     - 131
+     - 129
+     - 129
    * - ``top_reconfig_residual2_p32``
      - P = 32
      - FAIL, listed
-     - 75
-     - 35
+     - 26
+     - 26
    * - ``top_reconfig_residual4_p32``
      - P = 32
      - FAIL, listed
-     - 131
-     - 59
+     - 45
+     - 45
    * - ``top_switch_qpsk_qam16_p32``
      - P = 32
      - PASS
-     - 51
-     - 24
+     - 22
+     - 22
    * - ``top_switch_qpsk_qam32_p32``
      - P = 32
      - PASS
-     - 63
-     - 29
+     - 21
+     - 21
    * - ``top_switch_qpsk_qam64_p32``
      - P = 32
      - PASS
-     - 63
-     - 29
+     - 22
+     - 22
    * - ``top_switch_qam16_qpsk_p32``
      - P = 32
      - PASS
-     - 64
-     - 30
+     - 28
+     - 28
    * - ``top_switch_qam16_qam32_p32``
      - P = 32
      - PASS
-     - 66
-     - 31
+     - 30
+     - 30
    * - ``top_switch_qam16_qam64_p32``
      - P = 32
      - PASS
-     - 67
-     - 31
+     - 29
+     - 29
    * - ``top_switch_qam32_qpsk_p32``
      - P = 32
      - PASS
-     - 57
-     - 27
+     - 28
+     - 28
    * - ``top_switch_qam32_qam16_p32``
      - P = 32
      - PASS
-     - 57
-     - 27
+     - 28
+     - 28
    * - ``top_switch_qam32_qam64_p32``
      - P = 32
      - PASS
-     - 61
-     - 29
+     - 31
+     - 31
    * - ``top_switch_qam64_qpsk_p32``
      - P = 32
      - PASS
-     - 62
+     - 29
      - 29
    * - ``top_switch_qam64_qam16_p32``
      - P = 32
      - PASS
-     - 62
-     - 28
+     - 29
+     - 29
    * - ``top_switch_qam64_qam32_p32``
      - P = 32
      - PASS
-     - 65
+     - 29
      - 29
    * - ``top_switch_slip_p32``
      - P = 32
      - PASS
-     - 49
-     - 21
+     - 22
+     - 22
    * - ``top_switch_qpsk_qam16_small``
      - small
      - PASS
-     - 106
-     - 48
+     - 53
+     - 53
    * - ``top_switch_qpsk_qam32_small``
      - small
      - PASS
-     - 84
-     - 46
+     - 48
+     - 48
    * - ``top_switch_qam16_qpsk_small``
      - small
      - PASS
-     - 86
-     - 53
+     - 52
+     - 52
    * - ``top_switch_qam16_qam32_small``
      - small
      - PASS
-     - 88
+     - 53
      - 53
    * - ``top_switch_qam32_qpsk_small``
      - small
      - PASS
-     - 83
-     - 54
+     - 50
+     - 50
    * - ``top_switch_qam32_qam16_small``
      - small
      - PASS
-     - 75
-     - 51
+     - 47
+     - 46
    * - ``top_switch_slip_small``
      - small
      - PASS
-     - 61
-     - 42
+     - 32
+     - 31
    * - ``top_switch_qpsk_qam16_large``
      - large
      - PASS
-     - 166
-     - 166
+     - 155
+     - 155
    * - ``top_switch_qpsk_qam32_large``
      - large
      - PASS
-     - 162
-     - 162
+     - 148
+     - 148
    * - ``top_switch_qpsk_qam64_large``
      - large
      - PASS
-     - 168
-     - 168
+     - 150
+     - 150
    * - ``top_switch_qam16_qpsk_large``
      - large
      - PASS
-     - 181
-     - 181
+     - 157
+     - 157
    * - ``top_switch_qam16_qam32_large``
      - large
      - PASS
-     - 173
-     - 173
+     - 154
+     - 154
    * - ``top_switch_qam16_qam64_large``
      - large
      - PASS
-     - 172
-     - 171
+     - 151
+     - 151
    * - ``top_switch_qam32_qpsk_large``
      - large
      - PASS
-     - 183
-     - 183
+     - 151
+     - 151
    * - ``top_switch_qam32_qam16_large``
      - large
      - PASS
-     - 183
-     - 183
+     - 147
+     - 147
    * - ``top_switch_qam32_qam64_large``
      - large
      - PASS
-     - 220
-     - 220
+     - 147
+     - 147
    * - ``top_switch_qam64_qpsk_large``
      - large
      - PASS
-     - 213
-     - 213
+     - 147
+     - 147
    * - ``top_switch_qam64_qam16_large``
      - large
      - PASS
-     - 216
-     - 216
+     - 147
+     - 147
    * - ``top_switch_qam64_qam32_large``
      - large
      - PASS
-     - 200
-     - 200
+     - 159
+     - 157
    * - ``top_switch_slip_large``
      - large
      - PASS
-     - 184
-     - 184
+     - 153
+     - 149
    * - ``top_acquire_qam16_p32``
      - P = 32
      - PASS
-     - 34
-     - 16
+     - 18
+     - 18
    * - ``top_acquire_qam32_p32``
      - P = 32
      - PASS
-     - 50
-     - 23
+     - 25
+     - 25
    * - ``top_acquire_qam64_p32``
      - P = 32
      - PASS
-     - 44
-     - 20
+     - 19
+     - 19
    * - ``top_acquire_qam16_small``
      - small
      - PASS
-     - 46
-     - 34
+     - 28
+     - 27
    * - ``top_acquire_qam32_small``
      - small
      - PASS
-     - 56
-     - 48
+     - 45
+     - 45
    * - ``top_acquire_qam16_large``
      - large
      - PASS
-     - 132
-     - 132
+     - 109
+     - 106
    * - ``top_acquire_qam32_large``
      - large
      - FAIL, listed
-     - 164
-     - 164
+     - 136
+     - 133
    * - ``top_acquire_qam64_large``
      - large
      - PASS
-     - 133
-     - 133
+     - 130
+     - 125
    * - ``top_acquire_burst_small``
      - small
      - FAIL, listed
-     - 41
+     - 36
      - 36
    * - ``top_taps_p32``
      - P = 32
      - PASS
-     - 158
-     - 68
+     - 70
+     - 69
    * - ``top_taps_small``
      - small
      - PASS
-     - 121
-     - 101
+     - 124
+     - 122
    * - ``top_taps_large``
      - large
      - PASS
-     - 314
-     - 314
+     - 256
+     - 251
    * - ``top_taps_ybias_p32``
      - P = 32
      - PASS
-     - 166
-     - 69
+     - 71
+     - 70
    * - ``top_taps_yramp_p32``
      - P = 32
      - PASS
-     - 172
-     - 71
+     - 77
+     - 77
    * - ``top_taps_yramp_edge_p32``
      - P = 32
      - PASS
-     - 190
-     - 75
+     - 74
+     - 74
    * - ``top_taps_ybias_small``
      - small
      - PASS
-     - 119
-     - 96
+     - 118
+     - 117
    * - ``top_taps_yramp_small``
      - small
      - PASS
-     - 124
-     - 98
+     - 120
+     - 119
    * - ``top_taps_yramp_edge_small``
      - small
      - PASS
-     - 132
-     - 101
+     - 119
+     - 118
    * - ``top_taps_ybias_large``
      - large
      - PASS
-     - 311
-     - 311
+     - 237
+     - 236
    * - ``top_taps_yramp_large``
      - large
      - PASS
-     - 311
-     - 311
+     - 221
+     - 221
    * - ``top_taps_yramp_edge_large``
      - large
      - PASS
-     - 324
-     - 324
+     - 240
+     - 240
    * - ``freq_steps_small``
      - small
      - PASS
@@ -1772,82 +1776,82 @@ times are those of the simulation alone.
      - large
      - PASS
      - 3
-     - 2
+     - 3
    * - ``freq_drift_small``
      - small
      - PASS
-     - 12
-     - 6
+     - 7
+     - 7
    * - ``freq_drift_large``
      - large
      - PASS
-     - 12
-     - 12
+     - 13
+     - 13
    * - ``freq_wander_small``
      - small
      - PASS
-     - 20
-     - 14
+     - 16
+     - 15
    * - ``freq_wander_large``
      - large
      - PASS
-     - 33
-     - 29
+     - 28
+     - 28
    * - ``freq_kc_change_p32``
      - P = 32
      - PASS
-     - 17
-     - 17
+     - 16
+     - 16
    * - ``freq_dropout_small``
      - small
      - PASS
-     - 4
+     - 3
      - 3
    * - ``freq_kc_change_small``
      - small
      - PASS
-     - 36
      - 28
+     - 27
    * - ``eq_pin_small``
      - small
      - PASS
-     - 18
-     - 9
+     - 8
+     - 8
    * - ``eq_pin_large``
      - large
      - PASS
-     - 28
-     - 21
+     - 20
+     - 20
    * - ``eq_gain_small``
      - small
      - PASS
-     - 9
-     - 5
+     - 4
+     - 4
    * - ``eq_gain_large``
      - large
      - PASS
-     - 11
+     - 10
      - 10
    * - ``model_rx_accuracy``
      - P = 32
-     - FAIL
-     - 107
-     - 107
+     - PASS
+     - 109
+     - 109
    * - ``top_reset_core_large``
      - large
      - PASS
-     - 350
-     - 350
+     - 299
+     - 298
    * - ``top_reset_bus_large``
      - large
      - PASS
-     - 202
-     - 202
+     - 138
+     - 138
    * - ``top_backpressure_large``
      - large
      - PASS
-     - 170
-     - 170
+     - 172
+     - 172
    * - ``ctrl_meet_small``
      - small
      - PASS
@@ -1871,204 +1875,198 @@ times are those of the simulation alone.
    * - ``top_reset_commit_p32``
      - P = 32
      - PASS
-     - 129
-     - 49
+     - 48
+     - 48
    * - ``top_reset_commit_p32_b``
      - P = 32
      - PASS
-     - 132
-     - 51
+     - 48
+     - 47
    * - ``top_e2e_offset3333_p32``
      - P = 32
      - PASS
-     - 39
-     - 14
+     - 13
+     - 13
    * - ``cpr_refine_small``
      - small
      - PASS
-     - 1
-     - 1
+     - 0
+     - 0
    * - ``cpr_bias_small``
      - small
      - PASS
-     - 34
-     - 33
+     - 31
+     - 30
    * - ``cpr_refine_large``
      - large
      - PASS
-     - 3
-     - 2
+     - 1
+     - 1
    * - ``cpr_bias_large``
      - large
      - PASS
-     - 126
-     - 79
+     - 69
+     - 69
    * - ``cpr_slip_small``
      - small
      - PASS
-     - 11
-     - 11
+     - 9
+     - 8
    * - ``cpr_slip_large``
      - large
      - FAIL, listed
-     - 25
-     - 14
+     - 11
+     - 11
    * - ``cpr_dropout_small``
      - small
      - PASS
-     - 1
-     - 1
+     - 0
+     - 0
    * - ``cpr_dropout_large``
      - large
      - PASS
-     - 2
+     - 1
      - 1
    * - ``top_window_qam32_p32``
      - P = 32
      - PASS
-     - 81
-     - 32
+     - 27
+     - 27
    * - ``top_window_qam64_p32``
      - P = 32
      - PASS
-     - 85
-     - 33
+     - 27
+     - 27
    * - ``top_window_qam32_small``
      - small
      - PASS
-     - 64
-     - 50
+     - 65
+     - 63
    * - ``top_window_qam64_large``
      - large
      - PASS
-     - 189
-     - 189
+     - 218
+     - 218
    * - ``freq_relock_small``
      - small
      - PASS
-     - 1
+     - 0
      - 0
    * - ``freq_short_exit_small``
      - small
      - PASS
-     - 1
+     - 0
      - 0
    * - ``top_live_start_qam16_p32``
      - P = 32
      - FAIL, listed
-     - 48
-     - 18
+     - 15
+     - 15
    * - ``top_live_start_qpsk_p32``
      - P = 32
      - PASS
-     - 42
-     - 17
+     - 16
+     - 16
    * - ``top_live_reset_core_qpsk_p32``
      - P = 32
      - PASS
-     - 49
-     - 21
+     - 20
+     - 20
    * - ``top_live_reset_core_qam16_p32``
      - P = 32
      - FAIL, listed
-     - 45
-     - 22
+     - 20
+     - 20
    * - ``top_live_start_qam16_small``
      - small
      - FAIL, listed
-     - 29
-     - 24
+     - 31
+     - 30
    * - ``top_live_start_qpsk_small``
      - small
      - PASS
-     - 31
-     - 27
+     - 30
+     - 30
    * - ``top_live_reset_core_qpsk_small``
      - small
      - PASS
-     - 32
-     - 30
+     - 39
+     - 38
    * - ``top_live_reset_core_qam16_small``
      - small
      - FAIL, listed
-     - 36
-     - 31
+     - 39
+     - 38
    * - ``top_live_start_qam16_large``
      - large
      - FAIL, listed
-     - 81
-     - 81
+     - 83
+     - 83
    * - ``top_live_start_qpsk_large``
      - large
      - PASS
-     - 73
-     - 73
+     - 94
+     - 94
    * - ``top_live_reset_core_qpsk_large``
      - large
      - PASS
-     - 81
-     - 80
+     - 109
+     - 109
    * - ``top_live_reset_core_qam16_large``
      - large
      - FAIL, listed
-     - 90
-     - 90
-   * - ``top_live_unshaped_start_qpsk_p32``
-     - P = 32
-     - PASS
-     - 27
-     - 14
+     - 99
+     - 99
    * - ``top_live_unshaped_reset_core_qpsk_p32``
      - P = 32
      - PASS
-     - 31
+     - 19
      - 19
    * - ``top_live_unshaped_reset_core_qam16_p32``
      - P = 32
      - PASS
-     - 31
-     - 20
+     - 21
+     - 21
    * - ``top_live_unshaped_start_qam16_small``
      - small
      - PASS
-     - 46
-     - 41
+     - 63
+     - 63
    * - ``top_live_unshaped_start_qpsk_small``
      - small
      - PASS
-     - 26
-     - 24
+     - 31
+     - 31
    * - ``top_live_unshaped_reset_core_qpsk_small``
      - small
      - FAIL, listed
-     - 96
-     - 93
+     - 159
+     - 158
    * - ``top_live_unshaped_reset_core_qam16_small``
      - small
      - PASS
-     - 28
-     - 25
+     - 42
+     - 41
    * - ``top_live_unshaped_start_qam16_large``
      - large
      - PASS
-     - 64
-     - 64
+     - 69
+     - 69
    * - ``top_live_unshaped_start_qpsk_large``
      - large
      - FAIL, listed
-     - 214
-     - 214
+     - 301
+     - 296
    * - ``top_live_unshaped_reset_core_qpsk_large``
      - large
      - FAIL, listed
-     - 237
-     - 237
+     - 350
+     - 336
    * - ``top_live_unshaped_reset_core_qam16_large``
      - large
      - PASS
-     - 97
-     - 97
-
+     - 141
+     - 129
 
 Carrier recovery refinement runs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -5747,10 +5745,9 @@ Checkers, proofs and test limits
 Regression state
 ^^^^^^^^^^^^^^^^
 
-The last complete ``make regress`` ran on the tree whose last commit is "Give
-the live-signal tests an unshaped channel that shows the reset fault" (see
-Regression). Its one failure outside the list, the post-check of
-``model_rx_accuracy``, passes with SciPy installed.
+The last complete ``make regress`` ran on the tree whose last commit is
+"Register the coarse pair operands after their stage select" (see
+Regression), with every failure listed.
 
 The reconfiguration, format-switch, tap-phase and format rows of Top-level
 and model results keep the figures of the complete ``make regress`` before
@@ -5944,10 +5941,7 @@ proofs are named where they carry the check.
      - passing
    * - Model within 0.3 dB of its floating-point twin at BER 1e-2
      - ``make accuracy``, ``model_rx_accuracy``, ``model_cpr_accuracy``
-     - passing. In the last ``make regress`` the post-check of
-       ``model_rx_accuracy`` failed, because the ``python3`` first on the
-       path lacked SciPy, and it passed on the same log with
-       ``/usr/bin/python3``.
+     - passing
    * - Penalty against theory on the acceptance channel
      - ``make penalty``, ``top_fmt_*``
      - every format within its budget at BER 1e-3 in ``make penalty``,

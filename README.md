@@ -160,7 +160,7 @@ every figure are in `doc/implementation.rst`.
 | Make target | Result | Met |
 |---|---|---|
 | `make synth`, earlier flow with hand-written lane models | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
-| `make synth SYNTH_TOP=... SYNTH_BUILDS=...`, present flow with extracted lane models, single units | small `msl_ctrl` at 87.2 ps on the APB path from `msl_regs` through `msl_seq` back into `msl_regs`; `msl_frame` (1,083.3 ps) and `msl_cdc` (162.1 ps, 4.89 million cells) at P = 32; `msl_freq` at 128.2 ps large, 203.1 ps small and 29.6 ps at P = 32 | yes |
+| `make synth SYNTH_TOP=... SYNTH_BUILDS=...`, present flow with extracted lane models, single units | small `msl_ctrl` at 87.2 ps on the APB path from `msl_regs` through `msl_seq` back into `msl_regs`; `msl_frame` (1,083.3 ps) and `msl_cdc` (162.1 ps, 4.89 million cells) at P = 32; `msl_freq` at 128.2 ps large, 203.1 ps small and 29.6 ps at P = 32; `msl_equalizer` with its lanes at 150.9, 96.8 and 150.9 ps; the ingest, timing, demapper and carrier recovery units small and large, at 174.8 ps or more | yes |
 | `make pnr` | 42 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation; `regs_large` and `regs_small` laid out again on the present RTL (753.5 and 536.7 ps setup, 22.8 and 15.5 ps hold at worst) | partly |
 | `make gate` | every unit's netlist at P = 32 leaves reset from X with every control output known, seven units in parts, the control, ingest, timing, equalizer, frequency and frame units on the present RTL; `top_e2e_p32` passes with the control, frame, frequency and ingest netlists in place, built with `--gigabytes 12` | partly |
 
@@ -188,7 +188,7 @@ or `make regress` and fail neither. Each is measured in
 - When a drift of 1e12 Hz/s starts, the small build's frequency lag peaks near 500 units against 256 for about 36 updates, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
 - A saturation burst across two pull-in windows moves the frequency word by up to 32,768 units and `top_acquire_burst_p32` and `top_acquire_burst_small` lose lock, because the flag is set by any clipped code, so a skip of flagged windows stalls acquisition at the test channel's ADC loading.
 - At the testbench's default ADC gain of 64 about 85% of P = 32 blocks carry the saturation flag, so most pull-in windows of every top-level test are clipped.
-- The last complete `make regress` (1 h 37 min, 23,193 processor seconds) ran before `top_live_unshaped_start_qpsk_p32` moved into the CI tier, and its one failure outside the list is `model_rx_accuracy`'s post-check, because the `python3` first on this machine's path lacks SciPy; with `/usr/bin/python3`, which `.ci/run` uses, it passes (`make regress`).
+- The last complete `make regress` (1 h 48 min, 22,537 processor seconds, every failure listed) ran before the equalizer's centre taps were registered ahead of the pin determinant, so the whole regression has not run on that change; the 24 equalizer tests in every build and the CI tier pass on it (`make regress`, `make sim`, `make test`).
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the tap rows drift apart by 0.008 to 0.025 rad per interval, within 0.1, because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - A timing phase that dithers across a step leaves up to 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate, because only 6 bits of it reach the interpolator.
 - The two-core wall time of `.ci/run` was not measured on the present tree, because the machine time went to the regression and the live-signal runs (8 cores shared with `make regress`: 47 min 41 s, 8,766 processor seconds).
@@ -200,6 +200,8 @@ or `make regress` and fail neither. Each is measured in
 - Seven units were taken through reset in parts, the unit netlist with the RTL of its lanes and each lane netlist alone, because Icarus needs about 11 KB per cell and their netlists hold 742,457 to 8.9 million cells (`make gate`).
 - Lane netlists are checked for known outputs only from 32 cycles after reset release, because their outputs are datapath values that no reset clears (`make gate`).
 - Gate-level `top_e2e_p32` has not run with the demapper netlist, whose Verilator build passed 7 GB in its first pass (cause not found), nor with the timing netlist, one line of which exceeds Verilator's 40,000 preprocessor tokens (`make gate`).
+- `make synth SYNTH_TOP=msl_cpr` needs `SYNTH_FLAGS="--gigabytes 14"`, because Yosys takes 5.2 GB for the small carrier recovery unit and 10.2 GB for the large one, and the large run used 1,254 of its 1,500 processor seconds in Yosys (`make synth`).
+- The dispersion unit has been timed with the present synthesis flow at P = 32 only, because its small and large runs did not fit the machine time (`make synth`).
 - The gate-level `top_e2e_p32` build with the control, frame, frequency and ingest netlists needs `GATE_FLAGS="--gigabytes 12"`, because the frequency netlist grew from 606,820 to 946,077 cells with the coarse stages and the build passed 8 GB (`make gate`).
 - The commit-chain proof covers the setting registers of each unit and not how its lanes use them, because the lanes are black boxes in the proof, so only simulation checks them (`make formal`).
 - `msl_phase_slip_chk` skips the slip count of blocks whose turn cannot be read, because it reads the turn back from the symbols, and it is bound to `msl_top` only.
