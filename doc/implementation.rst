@@ -203,12 +203,12 @@ none has a negative slack.
      - 63 and 154
      - 67 and 158
    * - ``msl_cpr``, small and large
-     - ``make synth SYNTH_TOP=msl_cpr SYNTH_BUILDS=small SYNTH_JOBS=2``, memory raised to 9 and 14 GB
+     - ``make synth SYNTH_TOP=msl_cpr SYNTH_BUILDS=small SYNTH_JOBS=2 SYNTH_FLAGS="--gigabytes 9"``, then ``large`` on a copy with 14 GB
      - 12 each
      - 2,571,058 and 5,040,260
      - 219.5 and 174.8 (``msl_cpr``)
-     - 715 and 1,531
-     - 842 and 1,738
+     - 1,781 and 1,531
+     - 1,127 and 1,738
 
 The ``msl_cdc`` run gives the same figures for every module as an earlier
 run of the same tree, which took 946 s of wall time. Its unit and FFT cores were
@@ -1575,10 +1575,12 @@ been timed with the present flow at P = 32 only.
 Yosys needs 5.2 GB for the small carrier recovery unit and 10.2 GB for the
 large one, above the 5 GB that ``syn/synth.py`` gives each tool run by
 default, so ``make synth SYNTH_TOP=msl_cpr`` needs ``SYNTH_FLAGS="--gigabytes
-14"``. The large run used 1,254 of its 1,500 processor seconds in Yosys. The
-figures of the table come from a copy of the tree with the memory limit
-raised and with the port check that ``syn/sta.tcl`` now has, because the
-worst path of ``msl_cpr_ctrl`` starts at an input port.
+14"``. The large run used 1,254 of its 1,500 processor seconds in Yosys. Its
+figures come from a copy of the tree with the memory limit raised and with
+the port check that ``syn/sta.tcl`` now has, because the worst path of
+``msl_cpr_ctrl`` starts at an input port. The small figures come from the
+present tree with ``SYNTH_FLAGS="--gigabytes 9"``, where the largest run
+took 5.42 GB.
 
 On the RTL of commit 3ef6029, ``make gate GATE_UNITS=ctrl GATE_TOP="ctrl
 frame freq ingest" GATE_JOBS=1 GATE_FLAGS="--lanes --reuse --gigabytes 8"``

@@ -5759,25 +5759,23 @@ started from the RTL of that tree.
 CI budget and coverage
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The clean ``.ci/run`` of the tree whose last commit is "Run the unshaped
-QPSK live start at P = 32 in the CI tier", with an empty HOME, took 47 min
-41 s on 8 cores shared with a ``make regress JOBS=6`` and 8,766 processor
-seconds (8,036 user and 731 system), which is 80% of the budget of 11,000,
-with a peak of 5.3 GB. The tier passed 54 tests with
-``top_acquire_burst_p32`` failing as listed, coverage reached 99.5% of 2,690
-lines and 98.9% of 1,133 branches with all 124 cover points, and the mutant
-step killed 34 rows and found 6 equivalent. The two live-start tests added
-to the tier took 211 s and 57 s of it with coverage. The wall time is over
-the half hour aimed at because the regression shared the cores. The run
-before the live-start tests took 31 min 43 s and 7,700 processor seconds on
-cores shared with two other simulations. The run of the tree before the
-reset values took 28 min 11 s and 7,653 processor seconds. Four
-mutant copies that rebuilt the frequency testbench at once took 11 GB
-each, so its field reads are kept out of line, which cuts that build to
-4.2 GB. The run before the coarse stages took 32 min 31 s and 8,397
-processor seconds, because coverage adds about 60% to the builds and runs of
-the tier. No two-core run of the present tree was made, so its two-core wall
-time is not measured.
+The clean ``.ci/run`` of the tree whose last commit is "Let make synth time
+a module whose worst path starts at a port", with an empty HOME, took 39 min
+34 s on 8 cores shared with a ``make regress JOBS=5``, a gate-level build and
+a synthesis run, and 10,062 processor seconds (9,459 user and 603 system),
+which is 91% of the budget of 11,000, with a peak of 5.3 GB. The tier passed
+54 tests with ``top_acquire_burst_p32`` failing as listed, coverage reached
+99.5% of 2,703 lines and 98.9% of 1,133 branches with all 124 cover points,
+and the mutant step killed 34 rows and found 6 equivalent. The run of the
+tree before the frequency and equalizer mends took 8,766 processor seconds
+on cores shared with a ``make regress JOBS=6``. The mends add a few
+registers to two units and no test, and the cores were shared more heavily
+this time, but the cause of the 1,296 seconds between the runs was not
+measured. Coverage
+adds about 60% to the builds and runs of the tier. Four mutant copies that
+rebuilt the frequency testbench at once took 11 GB each, so its field reads
+are kept out of line, which cuts that build to 4.2 GB. No two-core run of
+the present tree was made, so its two-core wall time is not measured.
 
 The last two-core run, described under Simulation build, took 10,808
 processor seconds and 1 h 37 min 22 s against 11,000 and 100 minutes, on a
