@@ -1266,10 +1266,12 @@ commit 8cb052b, at one job, with:
 make gate GATE_UNITS="ctrl ingest timing equalizer freq frame" GATE_TOP="ctrl frame freq ingest" GATE_JOBS=1 GATE_FLAGS="--lanes --gigabytes 8"
 ```
 
-Their rows are of that run, except the frequency rows and the
-``top_e2e_p32`` column, which are of a run of the control, frame, frequency
-and ingest units on commit cbf10df with ``GATE_FLAGS="--lanes --gigabytes
-12"``. That run gave the control, frame and ingest netlists the cell counts
+Their rows are of that run, with two exceptions. The equalizer rows are of
+``make gate GATE_UNITS=equalizer GATE_TOP= GATE_JOBS=2 GATE_FLAGS="--lanes"``
+on the commit "Copy the equalizer centre taps before the pin determinant
+products". The frequency rows and the ``top_e2e_p32`` column are of a run
+of the control, frame, frequency and ingest units on commit cbf10df with
+``GATE_FLAGS="--lanes --gigabytes 12"``. That run gave the control, frame and ingest netlists the cell counts
 of the first and took each through reset from X again. The demapper,
 carrier recovery and dispersion rows are of the RTL of commit 3ef6029, the
 demapper and carrier recovery at two jobs and the dispersion unit at one.
@@ -1323,8 +1325,8 @@ the largest Yosys or OpenSTA run.
      - in parts, pass, 2 control outputs
      - pass, as above
    * - ``msl_equalizer``
-     - 8,902,843
-     - 5 modules, 1,007 s, 1.1 GB
+     - 8,903,063
+     - 5 modules, 288 s, 1.1 GB
      - in parts, pass, 2 control outputs
      - not run
    * - ``msl_cdc``
@@ -1453,18 +1455,18 @@ from 32 cycles after release.
      - pass, every output known after the flush
    * - ``msl_equalizer_p32`` (``msl_equalizer``)
      - 1
-     - 16,745 own, lanes in RTL
-     - 24 s, 0.5 GB
+     - 16,965 own, lanes in RTL
+     - 42 s, 0.5 GB
      - pass, 2 control outputs
    * - ``msl_eq_grad_ead0815a`` (``msl_eq_grad``)
      - 60
      - 40,186
-     - 3 s, 0.5 GB
+     - 2 s, 0.5 GB
      - pass, every output known after the flush
    * - ``msl_eq_lane_bb74322c`` (``msl_eq_lane``)
      - 32
      - 194,092
-     - 15 s, 2.1 GB
+     - 13 s, 2.1 GB
      - pass, every output known after the flush
    * - ``msl_eq_radius_error_769a72f0`` (``msl_eq_radius_error``)
      - 32
@@ -1474,7 +1476,7 @@ from 32 cycles after release.
    * - ``msl_eq_tap_bank_7352095a`` (``msl_eq_tap_bank``)
      - 1
      - 179,674
-     - 17 s, 2.1 GB
+     - 16 s, 2.1 GB
      - pass, every output known after the flush
    * - ``msl_cdc_p32`` (``msl_cdc``)
      - 1

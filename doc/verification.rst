@@ -307,9 +307,11 @@ every failure is in ``dv/known_failures.list``. The listed
 ``top_reconfig_minus_small`` passed. The present tree differs from that run
 in the equalizer, whose centre taps are registered before the pin
 determinant products with the turn pipe one stage shorter. That change keeps
-every cycle count, the 24 ``eq_*`` tests passed on it in every build, and
-the CI tier ran on it (CI budget and coverage), but the whole regression was
-not run on it again.
+every cycle count, the 24 ``eq_*`` tests passed on it in every build, the
+CI tier ran on it (CI budget and coverage), and ``make sim`` passed the 21
+top-level tests ``top_e2e_*``, ``top_fmt_qam64_*``,
+``top_loops_converge_*`` and ``top_taps_*`` on it, but the whole regression
+was not run on it again.
 
 In the table, a test of ``dv/known_failures.list`` is marked listed, and the
 times are those of the simulation alone.

@@ -188,7 +188,7 @@ or `make regress` and fail neither. Each is measured in
 - When a drift of 1e12 Hz/s starts, the small build's frequency lag peaks near 500 units against 256 for about 36 updates, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
 - A saturation burst across two pull-in windows moves the frequency word by up to 32,768 units and `top_acquire_burst_p32` and `top_acquire_burst_small` lose lock, because the flag is set by any clipped code, so a skip of flagged windows stalls acquisition at the test channel's ADC loading.
 - At the testbench's default ADC gain of 64 about 85% of P = 32 blocks carry the saturation flag, so most pull-in windows of every top-level test are clipped.
-- The last complete `make regress` (1 h 48 min, 22,537 processor seconds, every failure listed) ran before the equalizer's centre taps were registered ahead of the pin determinant, so the whole regression has not run on that change; the 24 equalizer tests in every build and the CI tier pass on it (`make regress`, `make sim`, `make test`).
+- The last complete `make regress` (1 h 48 min, 22,537 processor seconds, every failure listed) ran before the equalizer's centre taps were registered ahead of the pin determinant, so the whole regression has not run on that change; the 24 equalizer tests in every build, the CI tier and 21 top-level tests of the tap phase, loops, 64QAM and end-to-end cases pass on it (`make regress`, `make sim`, `make test`).
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the tap rows drift apart by 0.008 to 0.025 rad per interval, within 0.1, because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - A timing phase that dithers across a step leaves up to 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate, because only 6 bits of it reach the interpolator.
 - The two-core wall time of `.ci/run` was not measured on the present tree, because the machine time went to the regression, the synthesis survey and the gate-level run (8 cores shared with `make regress`: 39 min 34 s, 10,062 processor seconds, 91% of the budget).
