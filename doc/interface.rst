@@ -212,15 +212,15 @@ The specification limit is 600 cycles.
 Receiver performance
 --------------------
 
-The figures below hold after acquisition, with the register settings of the
-acquisition flow and an LLR scale of 63 in every format (``CFG_DMP_SCALE``
-0x3F3F3F3F), on AWGN plus Wiener phase noise of 200 kHz combined linewidth
-and a CPR window A = 96. The acquisition flow leaves every estimator and loop
-setting at its reset value, except that the large build starts the timing
-loop at ``CFG_TIM.KP`` 1 and arms a commit of the reset value 2 for the
-second superframe after the first valid LLR. It programs the sequencer steps
-as in the table below, and after the first lock it gives the TIM step a
-``DWELL`` of 512 and a ``TIMEOUT`` of 1,024 cycles for relocks.
+The figures below hold after acquisition at an ADC level of 32 codes, with the
+register settings of the acquisition flow and an LLR scale of 63 in every
+format (``CFG_DMP_SCALE`` 0x3F3F3F3F), on AWGN plus Wiener phase noise of
+200 kHz combined linewidth and a CPR window A = 96. The acquisition flow leaves
+every estimator and loop setting at its reset value, except that the large
+build starts the timing loop at ``CFG_TIM.KP`` 1 and arms a commit of the
+reset value 2 for the second superframe after the first valid LLR. It programs
+the sequencer steps as in the table below, and after the first lock it gives
+the TIM step a ``DWELL`` of 512 and a ``TIMEOUT`` of 1,024 cycles for relocks.
 
 .. list-table:: Sequencer steps of the acquisition flow
    :header-rows: 1
@@ -298,18 +298,21 @@ decisions err, so the figure above applies to the pilot-aided SNR only.
 ADC input
 ---------
 
-Each lane bus carries the S samples of one block, sample k at bits
-[8k+7:8k] in two's complement, sample 0 first in time. Samples alternate at
-two per symbol. The receiver is built for a root-raised-cosine signal with a
-roll-off of about 0.1, to which the timing detector and the passband of the
-dispersion banks are matched. Other pulse shapes, an unshaped signal among
-them, are not supported. The four lanes must be sampled by one clock, and a
-fixed skew between them is removed by the per-lane skew settings of the
-ingest unit. ``adc_valid`` low marks the block as missing (loss of signal).
-The ingest unit then feeds zeros, the block is marked invalid, and the
-sequencer returns to its first step. Codes -128 and +127 count as
-saturation. The ingest unit counts them per lane and freezes its estimators
-for that block. The ingest behaviour is given in full in
+Each lane bus carries the S samples of one block, sample k at bits [8k+7:8k]
+in two's complement, sample 0 first in time. Samples alternate at two per
+symbol. The receiver is built for a root-raised-cosine signal with a roll-off
+of about 0.1, to which the timing detector and the passband of the dispersion
+banks are matched. Other pulse shapes, an unshaped signal among them, are not
+supported. Set the front-end gain so that each lane carries an rms of 32
+codes, within 23 to 45 codes. Above 34 codes, use ``MU_CMA`` 8. A change from
+16QAM to 64QAM needs at least 32 codes, because below that the tap gain of the
+change saturates the largest equalizer taps. The four lanes must be sampled by
+one clock, and a fixed skew between them is removed by the per-lane skew
+settings of the ingest unit. ``adc_valid`` low marks the block as missing
+(loss of signal). The ingest unit then feeds zeros, the block is marked
+invalid, and the sequencer returns to its first step. Codes -128 and +127
+count as saturation. The ingest unit counts them per lane and freezes its
+estimators for that block. The ingest behaviour is given in full in
 ``doc/units/ingest.rst``.
 
 Sampling-clock correction

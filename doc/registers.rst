@@ -481,12 +481,12 @@ Sequencer and direct registers
 
 ``SEQ_STEPn`` holds ``DWELL`` in bits 15:0 and ``TIMEOUT`` in bits 31:16, in
 cycles, for the step with code n. A new value is used from the next cycle.
-With the reset step sizes (``MU_CMA`` 7, ``MU_RDE`` 9), give the CMA and RDE
-steps a ``DWELL`` of at least 256 cycles, their reset value. A shorter CMA
-step can hand RDE taps that have not converged, and the decision-directed
-update can then hold the constellation at a false gain. The receiver still
-reaches LOCKED, because that advance looks only at the pilots and the frame,
-and no loss of lock ends the payload errors that follow.
+Give the CMA step a ``DWELL`` of at least 2,048 cycles at ``MU_CMA`` 7 or 8,
+and the RDE step at least 256 cycles at ``MU_RDE`` 9. A shorter CMA step can
+hand RDE taps that have not converged, and the decision-directed update can
+then hold the constellation at a false gain. The receiver still reaches
+LOCKED, because that advance looks only at the pilots and the frame, and no
+loss of lock ends the payload errors that follow.
 
 .. list-table::
    :header-rows: 1
@@ -689,10 +689,10 @@ register. A zero shift gives the largest step or gain. The equalizer and
 the frequency loop are unstable there, and so are the Gram-Schmidt
 estimators at a high ADC loading (see the ingest specification). A zero DC
 shift subtracts the mean of a single block, which adds noise about 21 dB
-below the signal in the large build. These are the values of the
-acquisition flow, apart from one large-build timing gain (interface
-specification, section "Receiver performance"). The units' active copies
-reset to the same values.
+below the signal in the large build. At the ADC level of 32 codes these are
+the values of the acquisition flow, apart from one large-build timing gain
+(interface specification, sections "ADC input" and "Receiver performance").
+The units' active copies reset to the same values.
 
 .. list-table::
    :header-rows: 1

@@ -5348,6 +5348,417 @@ the 14 pairs, 12 are within 0.1 dB. The large-build 32QAM twin gave +0.17 dB
 and the small-build 32QAM fixed chain +0.25 dB. Both come from one point scored
 over only 2 to 4 superframes, and their cause was not found.
 
+ADC level and CMA step
+^^^^^^^^^^^^^^^^^^^^^^
+
+The ADC level, the ``MU_CMA`` rule and the CMA and RDE dwells of the interface
+and register specifications were measured by cold starts on a clean
+root-raised-cosine channel, with the signal on the ADC ports from the reset
+release. The level is the rms of the codes on each lane. The channel
+generator's default gain of 64 codes per unit amplitude, which every other
+top-level test and the penalty harness use, gives 32.0 codes in QPSK, 32.5 in
+16QAM, 32.0 in 32QAM and 32.1 in 64QAM.
+
+The runs used a copy of ``dv/top/tb_top_live.svh``, not kept in the tree,
+whose live start takes the ADC gain and carrier offset as options and writes
+only the labels, ``CFG_DMP_SCALE`` 0x08080808, ``CFG_MODE`` (A = 96),
+``CFG_FRQ.KC`` (6 for QPSK, 8 for 16QAM and 64QAM, 10 for 32QAM), ``CFG_EQ``
+where ``MU_CMA`` is 8 (0x00080908) and the first five sequencer steps. The CD
+and TIM steps dwell 20 cycles, the FRQ step 1,000 (3,272 for 32QAM), and the
+CMA and RDE steps as in the tables. Every other setting keeps its reset
+value. The ``Vtb_top`` binaries of ``make sim`` were run by hand with seeds
+9310 to 9317 (large) and 9210 to 9217 (small). A draw passes as in
+``top_live_start_*``: the first LLR beat comes in LOCKED within two million
+symbols, the two superframes that follow half a superframe later carry no
+payload bit error, and every output and unit boundary equals the model. A
+failing draw is counted as G when it locks at a BER of 1e-3 or more (a false
+gain, 1.0e-3 to 0.28), E when it locks with fewer errors (7.9e-6 to 9.8e-4),
+and N when it does not lock. The model agreed in every draw. The 32-code
+column is the default gain of 64, which gives 32.5 codes in 16QAM.
+
+.. list-table:: 16QAM failing draws of eight against the level in codes, large build
+   :header-rows: 1
+
+   * - ``MU_CMA``
+     - CMA, RDE dwell
+     - 23
+     - 27
+     - 32
+     - 34
+     - 36
+     - 38
+     - 41
+     - 45
+   * - 7
+     - 256, 256
+     - 6 E, 2 N
+     - 5 E
+     - 8 G
+     - 8 G
+     - -
+     - -
+     - -
+     - -
+   * - 7
+     - 512, 256
+     - -
+     - 5 G, 3 N
+     - 4 G, 4 N
+     - 4 G, 4 N
+     - -
+     - -
+     - -
+     - -
+   * - 7
+     - 1,024, 256
+     - 5 G, 3 N
+     - none
+     - none
+     - 3 E
+     - -
+     - -
+     - -
+     - -
+   * - 7
+     - 1,024, 1,000
+     - -
+     - none
+     - none
+     - 3 E
+     - -
+     - -
+     - -
+     - -
+   * - 7
+     - 2,048, 256
+     - none
+     - none
+     - none
+     - none
+     - -
+     - -
+     - -
+     - -
+   * - 7
+     - 2,048, 1,000
+     - -
+     - none
+     - none
+     - none
+     - -
+     - -
+     - -
+     - -
+   * - 7
+     - 4,000, 1,000
+     - none
+     - none
+     - none
+     - none
+     - 3 G
+     - 6 G
+     - 5 G, 1 N
+     - 8 N
+   * - 8
+     - 256, 256
+     - -
+     - 7 E
+     - 1 G, 3 E
+     - -
+     - -
+     - 3 G, 3 E
+     - -
+     - 6 G, 2 E
+   * - 8
+     - 512, 256
+     - 8 E
+     - 3 E, 2 N
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 8 G
+   * - 8
+     - 1,024, 256
+     - 1 G, 6 E, 1 N
+     - 1 N
+     - -
+     - -
+     - -
+     - -
+     - -
+     - none
+   * - 8
+     - 2,048, 256
+     - none
+     - none
+     - -
+     - -
+     - -
+     - none
+     - -
+     - none
+   * - 8
+     - 4,000, 1,000
+     - none
+     - none
+     - none
+     - -
+     - -
+     - none
+     - -
+     - none
+
+.. list-table:: 16QAM failing draws of eight against the level in codes, small build
+   :header-rows: 1
+
+   * - ``MU_CMA``
+     - CMA, RDE dwell
+     - 23
+     - 27
+     - 32
+     - 34
+     - 36
+     - 38
+     - 41
+     - 45
+   * - 7
+     - 256, 256
+     - 7 E, 1 N
+     - 3 E
+     - 8 G
+     - 8 G
+     - -
+     - -
+     - -
+     - -
+   * - 7
+     - 1,024, 256
+     - 5 G, 3 N
+     - 5 E
+     - none
+     - none
+     - -
+     - -
+     - -
+     - -
+   * - 7
+     - 2,048, 256
+     - none
+     - none
+     - none
+     - none
+     - -
+     - -
+     - -
+     - -
+   * - 7
+     - 4,000, 1,000
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - 5 G, 2 N
+     - 8 N
+   * - 8
+     - 256, 256
+     - -
+     - 2 G, 6 E
+     - 3 E
+     - -
+     - -
+     - 3 E
+     - -
+     - 4 G, 2 E
+   * - 8
+     - 512, 256
+     - 8 E
+     - 4 E
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 2 G
+   * - 8
+     - 2,048, 256
+     - none
+     - none
+     - -
+     - -
+     - -
+     - none
+     - -
+     - none
+   * - 8
+     - 4,000, 1,000
+     - none
+     - -
+     - none
+     - -
+     - -
+     - none
+     - -
+     - none
+
+With ``MU_CMA`` 7, a CMA dwell of 2,048 cycles passed every draw from 23 to 34
+codes in both builds, with an RDE dwell of 256 cycles, and of 1,000 cycles in
+the large build. A dwell of 1,024 cycles failed at 23 codes at a false gain or
+without lock, and left a few errors at 27 codes in the small build and at 34
+codes in the large build. Shorter dwells failed at every level. The CMA
+converges more slowly at a low level, so the dwell that a step needs grows as
+the level falls. Above 34 codes ``MU_CMA`` 7 settled at a false gain even with
+the acquisition flow's dwells, from 36 codes in the large build and from 41
+codes in the small build, and at 45 codes no draw of either build locked. With
+``MU_CMA`` 8, a CMA dwell of 2,048 cycles passed every draw at 23, 27, 38 and
+45 codes in both builds, the acquisition flow's dwells passed at every level
+run, and 1,024 cycles failed at 23 codes. The register specification therefore
+asks for 2,048 cycles at either step, and the interface specification asks for
+``MU_CMA`` 8 above 34 codes.
+
+The other formats were started with the acquisition flow's dwells (CMA
+4,000 and RDE 1,000 cycles), ``MU_CMA`` 7 at 23 and 27 codes and 8 at 45
+codes, with seeds 9510 to 9513 (large) and 9520 to 9523 (small).
+
+.. list-table:: Failing draws of four, other formats
+   :header-rows: 1
+
+   * - Format
+     - Build
+     - 23 codes
+     - 27 codes
+     - 32 codes
+     - 34 codes
+     - 45 codes
+   * - QPSK
+     - large, small
+     - none
+     - none
+     - -
+     - -
+     - none
+   * - 32QAM
+     - large, small
+     - none
+     - none
+     - -
+     - -
+     - none
+   * - 64QAM
+     - large
+     - 1 E
+     - 1 E
+     - 1 E
+     - 2 E
+     - 1 E
+
+The 64QAM draws that failed locked with 1 to 22 wrong bits in 188,976 (BER
+5.3e-6 to 1.2e-4), at 32 codes as at the ends of the range, so the level does
+not cause them. They were not traced.
+
+The dwell at smaller steps was checked on a large-build 64QAM cold start
+at 27 codes with a carrier offset of 2.2 GHz, ``CFG_FRQ.KC`` 6, ``MU_RDE`` 8
+(``CFG_EQ`` 0x000808mm for ``MU_CMA`` mm) and an RDE dwell of 256 cycles,
+four draws at seeds 9410 to 9413.
+
+.. list-table:: Failing draws of four, 64QAM at 27 codes and 2.2 GHz
+   :header-rows: 1
+
+   * - ``MU_CMA``
+     - CMA dwell
+     - Failing draws
+   * - 7
+     - 256
+     - 4 N
+   * - 8
+     - 256
+     - 4 N
+   * - 8
+     - 512
+     - 2 G, 2 N
+   * - 8
+     - 2,048
+     - 1 E (2 errors in 188,976 bits)
+   * - 9
+     - 512
+     - 2 G, 2 N
+   * - 9
+     - 1,024
+     - 2 G, 2 N
+   * - 9
+     - 4,096
+     - none
+
+The one draw with errors at ``MU_CMA`` 8 and 2,048 cycles is close to the
+large-build 64QAM floor of the known issues. ``MU_CMA`` 8 passed at 2,048
+cycles and failed at 512, and ``MU_CMA`` 9 passed at 4,096 and failed at
+1,024, which fits twice the dwell for half the step. On 16QAM, though,
+``MU_CMA`` 7 needs 2,048 cycles as well, at 23 and at 34 codes, so the
+register specification gives one figure for steps 7 and 8. Smaller steps were
+not run on 16QAM and have no figure.
+
+The lowest level for a change to 64QAM was measured with
+``top_switch_qam16_qam64_large`` (acceptance channel, the test's QPSK start,
+16QAM, then 64QAM at a commit), run by hand with a copy of the channel
+generator that takes its gain from the environment, at the test's 22 dB and
+at 30 dB. The ratio is that of the test, the BER over the 8,192 symbols
+after the boundary against the steady state of eight later superframes.
+
+.. list-table:: 16QAM to 64QAM change against the ADC level, large build
+   :header-rows: 1
+
+   * - Level (codes)
+     - Ratio at 22 dB
+     - Steady-state BER at 22 dB
+     - BER after the boundary at 30 dB
+     - Steady-state BER at 30 dB
+   * - 27
+     - 1.560
+     - 2.53e-2
+     - 1.45e-2
+     - 1.41e-3
+   * - 29
+     - 1.679
+     - 1.08e-2
+     - -
+     - -
+   * - 30
+     - 1.536
+     - 8.04e-3
+     - 1.69e-4
+     - 3.44e-5
+   * - 31
+     - 1.354
+     - 6.68e-3
+     - -
+     - -
+   * - 32, the test as listed
+     - 1.096
+     - 5.89e-3
+     - 6.35e-5
+     - 1.06e-5
+   * - 34
+     - 1.050
+     - 6.00e-3
+     - 2.12e-5
+     - 3.97e-6
+   * - 38
+     - -
+     - -
+     - 2.12e-5
+     - 1.98e-5
+
+Below 32 codes the 64QAM steady state itself is worse, four times at 27
+codes, and the test fails from 30 codes down. At 30 dB the test gives no
+ratio, because the steady state holds fewer than its minimum of errors. The
+taps were not read in these runs. The 16-bit taps hold at most 2.0, they grow
+as the level falls, and the change multiplies them by 1.28, so the largest
+16QAM taps saturate at the change below some level. An earlier run of the
+change at 27 codes on a clean channel read the largest taps at 2.0.
+
 Monitor pilot-aided SNR
 ^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -174,7 +174,11 @@ or `make regress` and fail neither. Each is measured in
 - In 32QAM at A = 96, `cpr_slip_large` finds 157 decision errors after the refinement against 143 from the PCPE stage, because a neighbour between the two sides of a carrier step still pulls the sub-block next to it.
 - `top_acquire_qam32_large` reaches its first valid LLR after 1,841,792 symbols but runs at a BER of 1.65e-1 over the two superframes after lock, because large-build 32QAM has not settled by then (the harness shows 1.2e-2 to 3.7e-1 there, before and after the coarse change), not traced further.
 - `top_fmt_qam32_small` fails at 1.68 dB from theory against its bound of 1.60 dB, because at 19 dB small-build 32QAM averages 1.65 to 1.73 dB over ten channel seeds and its error bursts spread the count about three times wider than the test's three-sigma allowance assumes (`make sim`, seeds 4213 to 4222).
-- The root-raised-cosine 16QAM cases of the live-signal tests (`top_live_start_qam16_*`, `top_live_reset_core_qam16_*`) lock at a BER of 0.25 in every draw, before and after the stable reset values, because their 20-cycle CMA step, shorter than the 256 cycles that the register specification asks for, hands RDE taps that have not converged; with a 1,000-cycle CMA step the P = 32 start passed every draw (`make sim`).
+- The root-raised-cosine 16QAM cases of the live-signal tests (`top_live_start_qam16_*`, `top_live_reset_core_qam16_*`) lock at a BER of 0.25 in every draw, before and after the stable reset values, because their 20-cycle CMA step, shorter than the 2,048 cycles that the register specification asks for, hands RDE taps that have not converged; with a 1,000-cycle CMA step the P = 32 start passed every draw (`make sim`).
+- At the reset `MU_CMA` of 7 a large-build 16QAM cold start above 34 codes per ADC lane settles at a false gain even with the acquisition flow's dwells (3 of 8 draws at 36 codes, 6 of 8 at 38 and 41, no lock in 8 of 8 at 45; the small build from 41 codes), because the CMA step is too large for that level, so the interface specification asks for `MU_CMA` 8 there (copy of the live-start testbench run by hand, `doc/verification.rst`).
+- A change from 16QAM to 64QAM below 32 codes per ADC lane gives a BER ratio of 1.54 to 1.68 against 1.5 at 27 to 30 codes, because the tap gain of the change saturates the largest equalizer taps, so the interface specification asks for at least 32 codes for that change (`top_switch_qam16_qam64_large` run by hand with the gain changed).
+- The ADC range of 23 to 45 codes rests on cold starts on a clean channel, because the penalty, acquisition and monitor figures were all taken at the channel generator's default of 32 codes and no noisy or impaired channel was run at the ends of the range (the saturation-burst tests run at 16 codes and the unshaped live tests at their own loading).
+- A large-build 64QAM cold start on a clean channel leaves 1 to 22 wrong bits in the two superframes after lock (BER up to 1.2e-4) in one or two draws of four at every level from 23 to 45 codes, 32 included, not traced (copy of the live-start testbench run by hand, `doc/verification.rst`).
 - In `top_live_unshaped_start_qpsk_large`, `top_live_unshaped_reset_core_qpsk_small` and `top_live_unshaped_reset_core_qpsk_large`, whose unshaped signal lies outside the root-raised-cosine input that the interface specification supports, with the QPSK points at +/-96 codes, one draw of four stays in the frame step past the lock limit, because the step's `TIMEOUT` of 0xFFFF cycles is longer than that limit; a large-build start with the signal held off until `APPLY_NOW` fails two draws of four alike, so the cause lies in acquisition at that loading, not in the reset, and was not traced (`make sim`).
 - A cold start with the signal on before the apply cost 32QAM 0.25 dB in the small-build model and 0.17 dB in the large-build floating-point twin against a start with the signal held off, each from one point of 2 to 4 superframes, not traced to a stage (copy of the penalty harness, not kept).
 - `top_fmt_qam32_large` locks after 2,227,968 symbols from reset release (with its lock limit raised in a copy), then keeps its frame at 1.32 dB, because its test writes the dispersion bank for 2,565 cycles and runs the timing step 6,000 cycles at kp = 2 before the 3,272-cycle frequency step.
