@@ -6172,19 +6172,16 @@ started from the RTL of that tree.
 CI budget and coverage
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The clean ``.ci/run`` of the tree whose last commit is "Let make synth time
-a module whose worst path starts at a port", with an empty HOME, took 39 min
-34 s on 8 cores shared with a ``make regress JOBS=5``, a gate-level build and
-a synthesis run, and 10,062 processor seconds (9,459 user and 603 system),
-which is 91% of the budget of 11,000, with a peak of 5.3 GB. The tier passed
-54 tests with ``top_acquire_burst_p32`` failing as listed, coverage reached
-99.5% of 2,703 lines and 98.9% of 1,133 branches with all 124 cover points,
-and the mutant step killed 34 rows and found 6 equivalent. The run of the
-tree before the frequency and equalizer mends took 8,766 processor seconds
-on cores shared with a ``make regress JOBS=6``. The mends add a few
-registers to two units and no test, and the cores were shared more heavily
-this time, but the cause of the 1,296 seconds between the runs was not
-measured. Coverage
+The clean ``.ci/run`` of the tree whose last commit is "State the ADC level,
+the MU_CMA rule and the CMA dwell", with an empty HOME, took 31 min 51 s on 8
+cores that ran nothing else, and 8,604 processor seconds (7,813 user and 791
+system), which is 78% of the budget of 11,000. The tier passed 54 tests with
+``top_acquire_burst_p32`` failing as listed, coverage reached 99.5% of 2,703
+lines and 98.9% of 1,133 branches with all 124 cover points, and the mutant
+step killed 34 rows and found 6 equivalent. That tree differs from the one
+before it in documents only. The run before it took 10,062 processor seconds
+on cores shared with a ``make regress JOBS=5``, a gate-level build and a
+synthesis run, so the sharing accounts for about 1,460 seconds. Coverage
 adds about 60% to the builds and runs of the tier. Four mutant copies that
 rebuilt the frequency testbench at once took 11 GB each, so its field reads
 are kept out of line, which cuts that build to 4.2 GB. No two-core run of

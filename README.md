@@ -147,7 +147,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 | Common tap phase after lock, and tap rows under a Y-only carrier phase | 0.1 rad per 131,072 symbols | 0.0273 rad for a row, 0.0492 rad between the rows, no interval BER over 1.5 times the first | `make regress` (`top_taps_*`) | yes |
 | Equalizer update loop | 64 cycles | 53 large, 54 small, 56 at P = 32 at the top level | `make regress` | yes |
 | Coverage of the CI tier | 90% of lines and branches, every cover point | 99.5% of 2,703 lines, 98.9% of 1,133 branches, 124 of 124 cover points | `make test` | yes |
-| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 39 min 34 s on 8 cores shared with a `make regress` and other runs, 10,062 processor seconds | `.ci/run` | processor time yes, 2 cores not measured again |
+| CI run | half an hour aimed at, budget 11,000 processor seconds and 100 minutes on 2 cores | 31 min 51 s on 8 cores running nothing else, 8,604 processor seconds | `.ci/run` | processor time yes, 2 cores not measured again |
 
 ## Synthesis, layout and gate level
 
@@ -195,7 +195,7 @@ or `make regress` and fail neither. Each is measured in
 - The last complete `make regress` (1 h 48 min, 22,537 processor seconds, every failure listed) ran before the equalizer's centre taps were registered ahead of the pin determinant, so the whole regression has not run on that change; the 24 equalizer tests in every build, the CI tier and 21 top-level tests of the tap phase, loops, 64QAM and end-to-end cases pass on it (`make regress`, `make sim`, `make test`).
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the tap rows drift apart by 0.008 to 0.025 rad per interval, within 0.1, because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - A timing phase that dithers across a step leaves up to 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate, because only 6 bits of it reach the interpolator.
-- The two-core wall time of `.ci/run` was not measured on the present tree, because the machine time went to the regression, the synthesis survey and the gate-level run (8 cores shared with `make regress`: 39 min 34 s, 10,062 processor seconds, 91% of the budget).
+- The two-core wall time of `.ci/run` was not measured on the present tree, because the machine time went to the level and step-size runs (8 cores running nothing else: 31 min 51 s, 8,604 processor seconds, 78% of the budget).
 - The quartic and tap-bank fixes were timed only module by module, and the equalizer rescale at `TAG_PRE` not again, because a whole `make synth` takes about an hour of a loaded machine.
 - The whole-build `make synth` figures come from the earlier flow with hand-written lane models, because the present flow was run only on single units, a whole run taking about an hour of a loaded machine.
 - `make pnr` has no passing layout for 8 of its 50 lines (`fft_bfly_shift1`, both lane adder trees, the large `cpr_window` and refinement window, both `ctrl` and `demap_llr_small`), because machine time ran out and `demap_llr_small` ran out of memory in detailed routing.
