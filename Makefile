@@ -173,26 +173,20 @@ gate:
 	$${PYTHON:-python3} dv/gate/gate.py $(GATE_UNITS) --top $(GATE_TOP) --out $(BUILD_DIR)/gate \
 	  --jobs $(GATE_JOBS) $(GATE_FLAGS)
 
-# Lay out the modules of syn/pnr/blocks.list with the OpenROAD flow one at a time, then tabulate them
+# Lay out the modules of syn/pnr/blocks.list with the OpenROAD flow, PNR_JOBS at a time, then
+# tabulate them. Each layout takes up to about 8 GB, so the jobs are also limited by memory.
 PNR_CORES ?= 2
+PNR_MEMORY_JOBS := $(shell awk '/MemTotal/ {print int($$2 / 8000000)}' /proc/meminfo)
+PNR_JOBS ?= $(shell n=$$(( $(JOBS) / $(PNR_CORES) )); m=$(PNR_MEMORY_JOBS); \
+  n=$$(( n < m ? n : m )); echo $$(( n > 0 ? n : 1 )))
 PNR_TIME_LIMIT ?= 14400
 PNR_BLOCKS ?= $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/blocks.list)
 pnr:
 	@[ -d "$(FLOW_HOME)" ] || { echo "set FLOW_HOME to the flow directory of OpenROAD-flow-scripts"; exit 1; }; \
 	mkdir -p $(BUILD_DIR)/pnr; rc=0; \
-	for name in $(PNR_BLOCKS); do \
-	  set -- $$(awk -v name=$$name '$$1 == name {$$1 = ""; print}' syn/pnr/blocks.list); \
-	  [ $$# -ge 2 ] || { echo "$$name is not in syn/pnr/blocks.list"; rc=1; continue; }; \
-	  module=$$1; build=$$2; shift 2; \
-	  echo "[$$(date +%T)] layout of $$name ($$module, $$build build) started"; \
-	  rm -rf $(BUILD_DIR)/pnr/{logs,reports,results,objects}/asap7/$$module/$$name; \
-	  flow="MAKEFLAGS= make -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	    WORK_HOME=$(abspath $(BUILD_DIR))/pnr FLOW_VARIANT=$$name NUM_CORES=$(PNR_CORES) \
-	    MSL_MODULE=$$module MSL_BUILD=$$build $$*"; \
-	  ( timeout $(PNR_TIME_LIMIT) bash -c "$$flow && $$flow run RUN_SCRIPT=$(abspath syn/pnr/signoff.tcl)" ) \
-	    >$(BUILD_DIR)/pnr/$$name.log 2>&1 || \
-	    { echo "layout of $$name failed, see $(BUILD_DIR)/pnr/$$name.log"; rc=1; }; \
-	done; \
+	echo "laying out $(words $(PNR_BLOCKS)) modules, $(PNR_JOBS) at a time with $(PNR_CORES) threads each"; \
+	printf '%s\n' $(PNR_BLOCKS) | xargs -P $(PNR_JOBS) -I{} \
+	  syn/pnr/layout.sh {} $(abspath $(BUILD_DIR))/pnr $(PNR_CORES) $(PNR_TIME_LIMIT) || rc=1; \
 	python3 syn/pnr/report.py --work $(BUILD_DIR)/pnr $(PNR_BLOCKS) || rc=1; \
 	exit $$rc
 

@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# One layout of syn/pnr/blocks.list
+# Usage: layout.sh NAME WORK_DIR CORES TIME_LIMIT
+set -u
+name=$1
+work=$2
+cores=$3
+limit=$4
+here=$(cd "$(dirname "$0")" && pwd)
+
+# Find the line of the layout
+set -- $(awk -v name="$name" '$1 == name {$1 = ""; print}' "$here/blocks.list")
+if [ $# -lt 2 ]; then
+  echo "$name is not in syn/pnr/blocks.list"
+  exit 1
+fi
+module=$1
+build=$2
+shift 2
+
+# Clear an earlier run and lay out the module, then take the signoff figures
+echo "[$(date +%T)] layout of $name ($module, $build build) started"
+rm -rf "$work"/{logs,reports,results,objects}/asap7/"$module"/"$name"
+flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" FLOW_VARIANT="$name"
+  NUM_CORES="$cores" MSL_MODULE="$module" MSL_BUILD="$build" "$@")
+if MAKEFLAGS= timeout "$limit" "${flow[@]}" >"$work/$name.log" 2>&1 &&
+  MAKEFLAGS= timeout "$limit" "${flow[@]}" run RUN_SCRIPT="$here/signoff.tcl" >>"$work/$name.log" 2>&1; then
+  echo "[$(date +%T)] layout of $name finished"
+else
+  echo "[$(date +%T)] layout of $name failed, see $work/$name.log"
+  exit 1
+fi
