@@ -187,6 +187,6 @@ pnr:
 	echo "laying out $(words $(PNR_BLOCKS)) modules, $(PNR_JOBS) at a time with $(PNR_CORES) threads each"; \
 	printf '%s\n' $(PNR_BLOCKS) | xargs -P $(PNR_JOBS) -I{} \
 	  syn/pnr/layout.sh {} $(abspath $(BUILD_DIR))/pnr $(PNR_CORES) $(PNR_TIME_LIMIT) || rc=1; \
-	python3 syn/pnr/report.py --work $(BUILD_DIR)/pnr $(PNR_BLOCKS) || rc=1; \
+	python3 syn/pnr/report.py --work $(BUILD_DIR)/pnr --synth $(BUILD_DIR)/synth/modules.json $(PNR_BLOCKS) || rc=1; \
 	exit $$rc
 

@@ -10,6 +10,9 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 CORNERS = ["WC", "BC"]
+ROOTS = ["msl_top_large", "msl_top_small"]
+# Modules with fewer standard cells of their own only wire their lanes together
+WIRES_ONLY = 10
 
 
 def read_blocks():
@@ -77,6 +80,92 @@ def read_layout(work, name, module):
     return row, problems
 
 
+def parameter_set(params):
+    """Give parameter values as integers, so that 4'b0111 and 7 compare equal."""
+    def value(text):
+        match = re.fullmatch(r"\d*'[sS]?([bdh])([0-9a-fA-F_]+)", text)
+        if match:
+            return str(int(match.group(2).replace("_", ""), {"b": 2, "d": 10, "h": 16}[match.group(1)]))
+        return text
+    return frozenset(f"{name}={value(text)}" for name, text in params.items())
+
+
+def parameter_defaults():
+    """Read the literal default of each module parameter from the RTL."""
+    defaults = {}
+    for path in glob.glob(os.path.join(HERE, "..", "..", "rtl", "*", "*.v")):
+        text = open(path).read()
+        match = re.search(r"^module\s+(\w+)", text, re.M)
+        if match:
+            defaults[match.group(1)] = dict(re.findall(
+                r"^\s*parameter\s+(?:integer\s+)?(\w+)\s*=\s*(\d+)\s*;", text, re.M))
+    return defaults
+
+
+def uncovered(path, blocks):
+    """List the modules of both builds in make synth that no layout covers.
+
+    A module is covered by a line of its type and parameters, which lays out its lanes with it, in
+    its own build or in another build where make synth mapped it to the same cells and area. A
+    module that holds lanes is also covered by a shell line of its type together with lines that
+    cover each of its lanes.
+    """
+    try:
+        modules = json.load(open(path))
+    except (OSError, ValueError) as error:
+        return [f"no module list of make synth ({error})"]
+    def module_key(record):
+        return record["type"], parameter_set(dict(item.split("=", 1) for item in record.get("params", [])))
+
+    whole = {}
+    shells = set()
+    defaults = parameter_defaults()
+    for words in blocks.values():
+        module, build, settings = words[0], words[1], dict(w.split("=", 1) for w in words[2:] if "=" in w)
+        if settings.get("MSL_SHELL") == "1":
+            shells.add(module)
+        else:
+            params = dict(defaults.get(module, {}))
+            params.update(item.split("=", 1) for item in filter(None, settings.get("MSL_PARAMS", "").split(",")))
+            whole.setdefault((module, parameter_set(params)), set()).add(build)
+    by_key = {}
+    for record in modules.values():
+        by_key.setdefault(module_key(record), []).append(record)
+
+    def laid_out_whole(record):
+        key = module_key(record)
+        for build in whole.get(key, ()):
+            twins = [other for other in by_key[key] if other.get("build") == build]
+            if build == record.get("build") or not twins or any(
+                    (other.get("cells"), other.get("area")) == (record.get("cells"), record.get("area"))
+                    for other in twins):
+                return True
+        return False
+
+    missing = {}
+    seen = {}
+
+    def covered(name):
+        if name not in seen:
+            record = modules[name]
+            if laid_out_whole(record):
+                seen[name] = True
+            else:
+                own = record["type"] in shells or record.get("cells", 0) < WIRES_ONLY
+                lanes = [covered(lane) for lane in record.get("lanes", {}) if lane in modules]
+                seen[name] = own and all(lanes)
+                if not own:
+                    missing[name] = f"{record['type']} ({', '.join(sorted(record.get('params', []))) or 'no parameters'}, {record.get('build')} build, {record.get('cells')} cells)"
+        return seen[name]
+
+    for root in ROOTS:
+        if root not in modules:
+            missing[root] = f"{root} is not in {path}"
+        else:
+            covered(root)
+    return sorted(missing.values())
+
+
 def cell(value, digits=1):
     if value is None:
         return "none"
@@ -86,6 +175,8 @@ def cell(value, digits=1):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", default="build/pnr")
+    parser.add_argument("--synth", default="build/synth/modules.json",
+                        help="module list of make synth, to check that every module is laid out")
     parser.add_argument("names", nargs="+")
     args = parser.parse_args()
 
@@ -112,7 +203,16 @@ def main():
         handle.write(table)
     print(table)
     print(f"{len(args.names) - failed} of {len(args.names)} layouts pass")
-    sys.exit(1 if failed else 0)
+
+    # Check that the lines cover every module of both builds
+    missing = uncovered(args.synth, blocks)
+    with open(os.path.join(args.work, "summary.md"), "a") as handle:
+        handle.write("\nModules without a layout:\n\n" + "".join(f"- {m}\n" for m in missing)
+                     if missing else "\nEvery module of both builds is covered by a layout line.\n")
+    for line in missing:
+        print(f"no layout covers {line}")
+    print(f"{len(missing)} modules of make synth without a layout")
+    sys.exit(1 if failed or missing else 0)
 
 
 if __name__ == "__main__":
