@@ -18,6 +18,14 @@ module=$1
 build=$2
 shift 2
 
+# Take the lock of the large layouts, which need up to 12 GB in detailed routing, so that
+# only one of them runs at a time
+if [[ " $* " == *" MSL_LARGE=1 "* ]]; then
+  exec 9>"$work/large.lock"
+  echo "[$(date +%T)] layout of $name waits for the other large layouts"
+  flock 9
+fi
+
 # Clear an earlier run and lay out the module, then take the signoff figures
 echo "[$(date +%T)] layout of $name ($module, $build build) started"
 rm -rf "$work"/{logs,reports,results,objects}/asap7/"$module"/"$name"
