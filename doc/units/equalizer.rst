@@ -440,24 +440,28 @@ Implementation
 --------------
 
 Each output lane is one ``msl_eq_lane`` (four complex dot products) in a
-generate loop. Its stages are the products (1), two pipelined adder trees
-of 2T products per part (5) with a final add or subtract (1), and rounding
-with saturation (1). Each tap gradient is one ``msl_eq_grad``. The sample
-history for the gradient (2G + T - 2 samples per polarization, 1800 bits per
-cycle in the large build) is kept in an ``msl_ram_1r1w`` of 64 words, and the
-radius error, or the pin error of a DD block, is delayed by L_FRQ +
-L_CPR_ERR - 7 cycles in a second one of 32 words (64 at P = 32). The pin turn
-of a block takes four stages beside the filter (a registered copy of the
-centre taps, their products, pair sums and determinant signs) and travels with
-the block controls.
+generate loop. Its stages are the products (1), two pipelined adder trees of
+2T products per part (5) with a final add or subtract (1), and rounding with
+saturation (1). Each tap gradient is one ``msl_eq_grad``. Every complex
+product of a lane (4T) and of a gradient (G) is one ``msl_eq_cmul``, which
+registers its four real products, and every adder tree is one
+``msl_eq_adder_tree``. The sample history for the gradient (2G + T - 2 samples
+per polarization, 1800 bits per cycle in the large build) is kept in an
+``msl_ram_1r1w`` of 64 words, and the radius error, or the pin error of a DD
+block, is delayed by L_FRQ + L_CPR_ERR - 7 cycles in a second one of 32 words
+(64 at P = 32). The pin turn of a block takes four stages beside the filter (a
+registered copy of the centre taps, their products, pair sums and determinant
+signs) and travels with the block controls.
 
-The format gain is one 16x16 product per accumulator part in the tap bank
-(120 in the large build), selected in place of the update sum. Each word of
-the bank registers its own copy of the gain, so that no flop drives all 120
-multipliers, and each part scales its own accumulator. A row swap in the same
-cycle then selects the scaled value of the partner word, which is the same
-result as scaling after the swap because both rows use one gain. This keeps
-the gain broadcast and the swap select out of the multiplier path.
+The format gain is one 16x16 product per accumulator part in the tap bank (120
+in the large build), selected in place of the update sum. Each of the 4T words
+of the bank is one ``msl_eq_tap_word``, which holds both parts of a tap and
+takes the limit flags, scaled values and accumulators of its swap partner on
+ports. Each word registers its own copy of the gain, so that no flop drives
+all 120 multipliers, and each part scales its own accumulator. A row swap in
+the same cycle then selects the scaled value of the partner word, which is the
+same result as scaling after the swap because both rows use one gain. This
+keeps the gain broadcast and the swap select out of the multiplier path.
 
 Saturation is decided from the tap alone, in parallel with the multiply. With
 the gain, each word registers the largest and the smallest tap that the gain

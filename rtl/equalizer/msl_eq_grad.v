@@ -23,10 +23,10 @@ module msl_eq_grad (
   input wire [3:0] mu;
   output reg [2*W_ACC-1:0] delta;
 
-  reg [G*W_PROD-1:0] prod_rr_s1;
-  reg [G*W_PROD-1:0] prod_ii_s1;
-  reg [G*W_PROD-1:0] prod_ir_s1;
-  reg [G*W_PROD-1:0] prod_ri_s1;
+  wire [G*W_PROD-1:0] prod_rr_s1;
+  wire [G*W_PROD-1:0] prod_ii_s1;
+  wire [G*W_PROD-1:0] prod_ir_s1;
+  wire [G*W_PROD-1:0] prod_ri_s1;
   wire [W_GRAD-1:0] sum_rr;
   wire [W_GRAD-1:0] sum_ii;
   wire [W_GRAD-1:0] sum_ir;
@@ -43,22 +43,18 @@ module msl_eq_grad (
   // Multiply errors by conjugate samples
   generate
     for (sym = 0; sym < G; sym = sym + 1) begin : g_sym
-      wire signed [W_ERR-1:0] err_re;
-      wire signed [W_ERR-1:0] err_im;
-      wire signed [W_SMP-1:0] smp_re;
-      wire signed [W_SMP-1:0] smp_im;
-
-      assign err_re = $signed(err[(2*sym)*W_ERR+:W_ERR]);
-      assign err_im = $signed(err[(2*sym+1)*W_ERR+:W_ERR]);
-      assign smp_re = $signed(smp[(2*sym)*W_SMP+:W_SMP]);
-      assign smp_im = $signed(smp[(2*sym+1)*W_SMP+:W_SMP]);
-
-      always @(posedge clk) begin
-        prod_rr_s1[sym*W_PROD+:W_PROD] <= err_re * smp_re;
-        prod_ii_s1[sym*W_PROD+:W_PROD] <= err_im * smp_im;
-        prod_ir_s1[sym*W_PROD+:W_PROD] <= err_im * smp_re;
-        prod_ri_s1[sym*W_PROD+:W_PROD] <= err_re * smp_im;
-      end
+      msl_eq_cmul #(
+          .W_A(W_ERR),
+          .W_B(W_SMP)
+      ) u_cmul (
+          .clk    (clk),
+          .a      (err[(2*sym)*W_ERR+:2*W_ERR]),
+          .b      (smp[(2*sym)*W_SMP+:2*W_SMP]),
+          .prod_rr(prod_rr_s1[sym*W_PROD+:W_PROD]),
+          .prod_ii(prod_ii_s1[sym*W_PROD+:W_PROD]),
+          .prod_ri(prod_ri_s1[sym*W_PROD+:W_PROD]),
+          .prod_ir(prod_ir_s1[sym*W_PROD+:W_PROD])
+      );
     end
   endgenerate
 

@@ -39,10 +39,10 @@ module msl_eq_lane (
 
   generate
     for (row = 0; row < 2; row = row + 1) begin : g_row
-      reg [TERMS*W_PROD-1:0] prod_rr_s1;
-      reg [TERMS*W_PROD-1:0] prod_ii_s1;
-      reg [TERMS*W_PROD-1:0] prod_ri_s1;
-      reg [TERMS*W_PROD-1:0] prod_ir_s1;
+      wire [TERMS*W_PROD-1:0] prod_rr_s1;
+      wire [TERMS*W_PROD-1:0] prod_ii_s1;
+      wire [TERMS*W_PROD-1:0] prod_ri_s1;
+      wire [TERMS*W_PROD-1:0] prod_ir_s1;
       wire [W_ACC-1:0] sum_rr;
       wire [W_ACC-1:0] sum_ii;
       wire [W_ACC-1:0] sum_ri;
@@ -64,28 +64,26 @@ module msl_eq_lane (
         localparam integer TAP = (term >= T) ? term - T : term;
         localparam integer WIN = T - 1 - TAP;
 
-        wire signed [W_TAP-1:0] tap_re;
-        wire signed [W_TAP-1:0] tap_im;
-        wire signed [W_SMP-1:0] smp_re;
-        wire signed [W_SMP-1:0] smp_im;
-
-        assign tap_re = $signed(taps[((FIR*T+TAP)*2)*W_TAP+:W_TAP]);
-        assign tap_im = $signed(taps[((FIR*T+TAP)*2+1)*W_TAP+:W_TAP]);
+        wire [2*W_SMP-1:0] smp;
 
         if (term < T) begin : g_from_x
-          assign smp_re = $signed(win_x[(2*WIN)*W_SMP+:W_SMP]);
-          assign smp_im = $signed(win_x[(2*WIN+1)*W_SMP+:W_SMP]);
+          assign smp = win_x[(2*WIN)*W_SMP+:2*W_SMP];
         end else begin : g_from_y
-          assign smp_re = $signed(win_y[(2*WIN)*W_SMP+:W_SMP]);
-          assign smp_im = $signed(win_y[(2*WIN+1)*W_SMP+:W_SMP]);
+          assign smp = win_y[(2*WIN)*W_SMP+:2*W_SMP];
         end
 
-        always @(posedge clk) begin
-          prod_rr_s1[term*W_PROD+:W_PROD] <= tap_re * smp_re;
-          prod_ii_s1[term*W_PROD+:W_PROD] <= tap_im * smp_im;
-          prod_ri_s1[term*W_PROD+:W_PROD] <= tap_re * smp_im;
-          prod_ir_s1[term*W_PROD+:W_PROD] <= tap_im * smp_re;
-        end
+        msl_eq_cmul #(
+            .W_A(W_TAP),
+            .W_B(W_SMP)
+        ) u_cmul (
+            .clk    (clk),
+            .a      (taps[(FIR*T+TAP)*2*W_TAP+:2*W_TAP]),
+            .b      (smp),
+            .prod_rr(prod_rr_s1[term*W_PROD+:W_PROD]),
+            .prod_ii(prod_ii_s1[term*W_PROD+:W_PROD]),
+            .prod_ri(prod_ri_s1[term*W_PROD+:W_PROD]),
+            .prod_ir(prod_ir_s1[term*W_PROD+:W_PROD])
+        );
       end
 
       // Sum the products
