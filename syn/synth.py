@@ -27,7 +27,7 @@ msl_ingest msl_timing msl_cdc msl_equalizer msl_freq msl_cpr msl_frame msl_demap
 msl_ing_lane msl_ing_gs msl_ing_gs_sample msl_tim_lane msl_tim_nco msl_farrow_tap
 msl_fft_core msl_fft_bfly msl_cdc_cmul msl_cdc_coef msl_cdc_round msl_cdc_ted msl_cdc_ted_term
 msl_eq_lane msl_eq_cmul msl_eq_adder_tree msl_eq_grad msl_eq_radius_error msl_eq_tap_bank
-msl_eq_tap_word msl_freq_lane msl_freq_pair
+msl_eq_tap_pair msl_freq_lane msl_freq_pair
 msl_freq_quartic msl_cordic msl_rotate msl_cpr_est msl_cpr_cov msl_cpr_window
 msl_cpr_unwrap msl_cpr_slicer msl_cpr_ctrl msl_cpr_refine msl_cpr_decide msl_cpr_product msl_frame_match msl_frame_rotate msl_demap_llr
 msl_monitor msl_regs msl_regs_apb msl_seq

@@ -48,40 +48,31 @@ module msl_eq_tap_bank (
   wire [31:0] snap_word[0:(1<<W_EQ_TAPADDR)-1];
 
   genvar word;
+  genvar pair;
 
   generate
-    for (word = 0; word < WORDS; word = word + 1) begin : g_word
-      localparam integer SWAP_WORD = (word < ROW_WORDS) ? word + ROW_WORDS : word - ROW_WORDS;
-      localparam [W_ACC-1:0] START = ((word == FIR_XX * T + C) || (word == FIR_YY * T + C)) ?
-          ACC_ONE : {W_ACC{1'b0}};
+    for (pair = 0; pair < ROW_WORDS; pair = pair + 1) begin : g_pair
+      localparam integer SECOND = pair + ROW_WORDS;
+      localparam [W_ACC-1:0] START_FIRST = (pair == FIR_XX * T + C) ? ACC_ONE : {W_ACC{1'b0}};
+      localparam [W_ACC-1:0] START_SECOND = (SECOND == FIR_YY * T + C) ? ACC_ONE : {W_ACC{1'b0}};
 
-      wire [1:0] in_range;
-      wire [1:0] over;
-      wire [2*W_ACC-1:0] scaled;
-      wire [2*W_ACC-1:0] acc;
-
-      // Connect the word to its swap partner
-      msl_eq_tap_word #(
-          .START(START)
-      ) u_word (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .init            (init),
-          .swap            (swap),
-          .rescale         (rescale),
-          .gain            (gain),
-          .gain_limits     (gain_limits),
-          .upd_en          (upd_en),
-          .delta           (delta[(2*word)*W_ACC+:2*W_ACC]),
-          .partner_in_range(g_word[SWAP_WORD].in_range),
-          .partner_over    (g_word[SWAP_WORD].over),
-          .partner_scaled  (g_word[SWAP_WORD].scaled),
-          .partner_acc     (g_word[SWAP_WORD].acc),
-          .word_in_range   (in_range),
-          .word_over       (over),
-          .word_scaled     (scaled),
-          .word_acc        (acc),
-          .tap             (taps[(2*word)*W_TAP+:2*W_TAP])
+      // Pair each word of the first row with its swap partner in the second
+      msl_eq_tap_pair #(
+          .START_FIRST (START_FIRST),
+          .START_SECOND(START_SECOND)
+      ) u_pair (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .init        (init),
+          .swap        (swap),
+          .rescale     (rescale),
+          .gain        (gain),
+          .gain_limits (gain_limits),
+          .upd_en      (upd_en),
+          .delta_first (delta[(2*pair)*W_ACC+:2*W_ACC]),
+          .delta_second(delta[(2*SECOND)*W_ACC+:2*W_ACC]),
+          .tap_first   (taps[(2*pair)*W_TAP+:2*W_TAP]),
+          .tap_second  (taps[(2*SECOND)*W_TAP+:2*W_TAP])
       );
     end
   endgenerate
