@@ -457,8 +457,10 @@ The format gain is one 16x16 product per accumulator part in the tap bank (120
 in the large build), selected in place of the update sum. Each of the 4T words
 of the bank is one ``msl_eq_tap_word``, which holds both parts of a tap and
 takes the limit flags, scaled values and accumulators of its swap partner on
-ports. Each word registers its own copy of the gain, so that no flop drives
-all 120 multipliers, and each part scales its own accumulator. A row swap in
+ports. A word and its partner in the other row form one ``msl_eq_tap_pair``,
+because the partner's scaled value reaches the accumulator without a register.
+Each word registers its own copy of the gain, so that no flop drives all 120
+multipliers, and each part scales its own accumulator. A row swap in
 the same cycle then selects the scaled value of the partner word, which is the
 same result as scaling after the swap because both rows use one gain. This
 keeps the gain broadcast and the swap select out of the multiplier path.
