@@ -18,14 +18,11 @@ module msl_demap_llr (
 
   localparam integer POINTS = FMT_SUPPORT[3] ? 64 : 32;
   localparam integer SETS = 2 * LLR_SLOTS;
-  localparam integer GROUP = 8;
-  localparam integer GROUPS = POINTS / GROUP;
   localparam integer COORDS = 8;
   localparam integer W_MET = 16;
   localparam integer W_DELTA = W_MET + 1;
   localparam integer W_PROD = W_DELTA + W_DMP_SCALE;
   localparam integer ROUND_SHIFT = 10;
-  localparam [W_MET-1:0] MET_EMPTY = {1'b0, {(W_MET - 1) {1'b1}}};
   localparam integer LLR_MAX = 7;
 
   input wire clk;
@@ -121,32 +118,32 @@ module msl_demap_llr (
   end
 
   // Point metrics
-  reg signed [W_MET-1:0] metric_s4[0:POINTS-1];
+  reg [POINTS*W_MET-1:0] metric_s4;
   integer point;
 
   always @(posedge clk) begin
     for (point = 0; point < POINTS; point = point + 1) begin
       case (dmp_fmt_c3)
         FMT_QPSK:
-        metric_s4[point] <= term_re_s3[coord_index(
+        metric_s4[point*W_MET+:W_MET] <= term_re_s3[coord_index(
             0, point%4, 0
         )] + term_im_s3[coord_index(
             0, point%4, 1
         )];
         FMT_QAM16:
-        metric_s4[point] <= term_re_s3[coord_index(
+        metric_s4[point*W_MET+:W_MET] <= term_re_s3[coord_index(
             1, point%16, 0
         )] + term_im_s3[coord_index(
             1, point%16, 1
         )];
         FMT_QAM32:
-        metric_s4[point] <= term_re_s3[coord_index(
+        metric_s4[point*W_MET+:W_MET] <= term_re_s3[coord_index(
             2, point%32, 0
         )] + term_im_s3[coord_index(
             2, point%32, 1
         )];
         default:
-        metric_s4[point] <= term_re_s3[coord_index(
+        metric_s4[point*W_MET+:W_MET] <= term_re_s3[coord_index(
             3, point, 0
         )] + term_im_s3[coord_index(
             3, point, 1
@@ -155,81 +152,23 @@ module msl_demap_llr (
     end
   end
 
-  // Masked minimum in two steps
-  localparam integer TREE = 8;
+  // Set minimums
+  wire [SETS*W_MET-1:0] min_s6;
 
-  function automatic signed [W_MET-1:0] lower;
-    input signed [W_MET-1:0] first;
-    input signed [W_MET-1:0] second;
-    begin
-      lower = (second < first) ? second : first;
+  genvar set;
+  generate
+    for (set = 0; set < SETS; set = set + 1) begin : g_set
+      msl_demap_set_min #(
+          .POINTS(POINTS),
+          .W_MET (W_MET)
+      ) u_set_min (
+          .clk          (clk),
+          .dmp_metric_s4(metric_s4),
+          .dmp_member_c4(dmp_member_c4[set*POINTS+:POINTS]),
+          .dmp_min_s6   (min_s6[set*W_MET+:W_MET])
+      );
     end
-  endfunction
-
-  // Three compare-select levels, which keeps the member mask off a long chain
-  function automatic signed [W_MET-1:0] lowest;
-    input [TREE*W_MET-1:0] values;
-    reg signed [W_MET-1:0] pair0;
-    reg signed [W_MET-1:0] pair1;
-    reg signed [W_MET-1:0] pair2;
-    reg signed [W_MET-1:0] pair3;
-    begin
-      pair0  = lower(values[0*W_MET+:W_MET], values[1*W_MET+:W_MET]);
-      pair1  = lower(values[2*W_MET+:W_MET], values[3*W_MET+:W_MET]);
-      pair2  = lower(values[4*W_MET+:W_MET], values[5*W_MET+:W_MET]);
-      pair3  = lower(values[6*W_MET+:W_MET], values[7*W_MET+:W_MET]);
-      lowest = lower(lower(pair0, pair1), lower(pair2, pair3));
-    end
-  endfunction
-
-  reg signed [W_MET-1:0] part_next[0:SETS*GROUPS-1];
-  reg signed [W_MET-1:0] part_s5[0:SETS*GROUPS-1];
-  reg signed [W_MET-1:0] min_next[0:SETS-1];
-  reg signed [W_MET-1:0] min_s6[0:SETS-1];
-  reg [TREE*W_MET-1:0] masked;
-  reg [TREE*W_MET-1:0] parts;
-  integer set_min;
-  integer set_reg;
-  integer set_next;
-  integer group_min;
-  integer group_reg;
-  integer group_next;
-  integer member;
-
-  // Replace the points outside the set by the empty metric
-  always @* begin
-    masked = {TREE * W_MET{1'b0}};
-    for (set_next = 0; set_next < SETS; set_next = set_next + 1) begin
-      for (group_next = 0; group_next < GROUPS; group_next = group_next + 1) begin
-        for (member = 0; member < GROUP; member = member + 1) begin
-          masked[member*W_MET+:W_MET] = dmp_member_c4[set_next*POINTS+group_next*GROUP+member] ?
-              metric_s4[group_next*GROUP+member] : MET_EMPTY;
-        end
-        part_next[set_next*GROUPS+group_next] = lowest(masked);
-      end
-    end
-  end
-
-  // Pad the group minimums to the tree width
-  always @* begin
-    parts = {TREE * W_MET{1'b0}};
-    for (set_min = 0; set_min < SETS; set_min = set_min + 1) begin
-      for (group_min = 0; group_min < TREE; group_min = group_min + 1) begin
-        parts[group_min*W_MET+:W_MET] = (group_min < GROUPS) ?
-            part_s5[set_min*GROUPS+group_min] : MET_EMPTY;
-      end
-      min_next[set_min] = lowest(parts);
-    end
-  end
-
-  always @(posedge clk) begin
-    for (set_reg = 0; set_reg < SETS; set_reg = set_reg + 1) begin
-      for (group_reg = 0; group_reg < GROUPS; group_reg = group_reg + 1) begin
-        part_s5[set_reg*GROUPS+group_reg] <= part_next[set_reg*GROUPS+group_reg];
-      end
-      min_s6[set_reg] <= min_next[set_reg];
-    end
-  end
+  endgenerate
 
   // Difference, scale, round half up and saturate
   localparam integer W_ROUNDED = W_PROD - ROUND_SHIFT + 1;
@@ -250,8 +189,8 @@ module msl_demap_llr (
 
   always @(posedge clk) begin
     for (slot_reg = 0; slot_reg < LLR_SLOTS; slot_reg = slot_reg + 1) begin
-      delta_s7[slot_reg] <= {min_s6[2*slot_reg+1][W_MET-1], min_s6[2*slot_reg+1]} -
-          {min_s6[2*slot_reg][W_MET-1], min_s6[2*slot_reg]};
+      delta_s7[slot_reg] <= {min_s6[(2*slot_reg+2)*W_MET-1], min_s6[(2*slot_reg+1)*W_MET+:W_MET]} -
+          {min_s6[(2*slot_reg+1)*W_MET-1], min_s6[2*slot_reg*W_MET+:W_MET]};
       prod_s8[slot_reg] <= delta_s7[slot_reg] * $signed({1'b0, dmp_scale_c7});
     end
   end
