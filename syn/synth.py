@@ -30,7 +30,7 @@ msl_eq_lane msl_eq_cmul msl_eq_adder_tree msl_eq_grad msl_eq_radius_error msl_eq
 msl_eq_tap_pair msl_freq_lane msl_freq_pair
 msl_freq_quartic msl_cordic msl_rotate msl_cpr_est msl_cpr_cov msl_cpr_window
 msl_cpr_unwrap msl_cpr_slicer msl_cpr_ctrl msl_cpr_refine msl_cpr_decide msl_cpr_product msl_frame_match msl_frame_rotate msl_demap_llr
-msl_monitor msl_regs msl_regs_apb msl_seq
+msl_demap_set_min msl_monitor msl_regs msl_regs_apb msl_seq
 """.split()
 
 STD_LIBS = [
