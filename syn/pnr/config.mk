@@ -21,6 +21,11 @@ export VERILOG_DEFINES = -D MSL_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(subst =, ,$(subst $(comma), ,$(MSL_PARAMS)))
 export SDC_FILE = $(MSL_REPO)/syn/pnr/msl.sdc
 
+# Take the shell netlist that layout.sh wrote for a line with MSL_SHELL=1, and skip synthesis
+ifeq ($(MSL_SHELL),1)
+export SYNTH_NETLIST_FILES = $(WORK_HOME)/shells/$(FLOW_VARIANT).v
+endif
+
 # Read with slang and map general multipliers as Booth arrays, as make synth does
 # Set MSL_BOOTH=0 where a multiplier has a tied operand, because make synth
 # found plain shifted adds shallower than a Booth array for a constant

@@ -26,9 +26,29 @@ if [[ " $* " == *" MSL_LARGE=1 "* ]]; then
   flock 9
 fi
 
-# Clear an earlier run and lay out the module, then take the signoff figures
+# Clear an earlier run
 echo "[$(date +%T)] layout of $name ($module, $build build) started"
 rm -rf "$work"/{logs,reports,results,objects}/asap7/"$module"/"$name"
+
+# Write the shell netlist of a shell line, which the flow takes in place of synthesis
+shell=0
+shell_args=()
+for word in "$@"; do
+  case $word in
+    MSL_SHELL=1) shell=1 ;;
+    MSL_PARAMS=*)
+      IFS=, read -ra params <<<"${word#MSL_PARAMS=}"
+      for param in "${params[@]}"; do shell_args+=(-G "$param"); done
+      ;;
+  esac
+done
+if [ $shell = 1 ] && ! python3 "$here/shell.py" "$module" --build "$build" --out "$work/shells" \
+  --name "$name" "${shell_args[@]}"; then
+  echo "[$(date +%T)] shell netlist of $name failed"
+  exit 1
+fi
+
+# Lay out the module, then take the signoff figures
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" FLOW_VARIANT="$name"
   NUM_CORES="$cores" MSL_MODULE="$module" MSL_BUILD="$build" "$@")
 if MAKEFLAGS= timeout "$limit" "${flow[@]}" >"$work/$name.log" 2>&1 &&
