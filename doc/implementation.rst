@@ -1707,17 +1707,258 @@ the lane 12 complex products, about a fifth of the large build, and every
 word, product and tree would keep its form. This configuration is not in the
 repository.
 
-The units that hold repeated lanes (``msl_ingest``, ``msl_ing_lane``,
-``msl_ing_gs``, ``msl_timing``, ``msl_tim_lane``, ``msl_cdc``, ``msl_equalizer``,
-``msl_freq``, ``msl_cpr``, ``msl_cpr_est``, ``msl_cpr_refine``, ``msl_frame``,
-``msl_demap``, ``msl_top``)
-are past 40,000 cells with their lanes. They are to be laid out at P = 32
-(``rtl/msl_p32.f``), which keeps one sub-block per cycle, 15 taps, 9 bits and
-every format with a quarter of the lanes, with each lane placed as a hard
-block from its own layout (the flow's ``BLOCKS`` variable and its
-``generate_abstract`` step). The config does not set this up yet, so none of
-these units is laid out, and the wires between a unit and its lanes are not
-covered. The FFT cores and stages hold only wires between their butterflies.
+Shells
+~~~~~~
+
+The units that hold repeated lanes are past 40,000 cells with their lanes, so
+their own logic is laid out apart from the lanes, as a shell. A shell is the
+module with its lane instances cut out, at P = 32 (``rtl/msl_p32.f``), which
+keeps one sub-block per cycle, 15 taps, 9 bits and every format with a quarter
+of the lanes. The lanes themselves are the leaf layouts above.
+
+``syn/pnr/shell.py`` writes the shell of one module. It synthesizes the module
+once with ``syn/synth.tcl``, with the lanes of ``make synth`` as black boxes and
+also ``msl_eq_adder_tree`` and ``msl_cdc_ted_term`` (and ``msl_eq_cmul`` and
+``msl_eq_tap_word`` where the tree has them). It then removes every lane
+instance from the netlist. Each lane pin bit whose net reaches a standard cell
+or a port of the module becomes a port of the shell, one per instance and bit,
+named after the instance path, the pin and the bit
+(``g_smp_0_u_sample_pol_i_3``). A lane input becomes a shell output, and a lane
+output a shell input. A pin bit is dropped when its net joins only lane pins,
+when it is tied to a constant, or when it is the clock. Tie cells that drove
+only lane pins are removed with them. The clock pins are left to the clock
+tree of the parent, because port buffering would put a buffer on a clock net
+that drives ports, and CTS skips such a net. The script stops on any netlist
+statement that it does not parse. To write a shell without laying it out, run:
+
+```
+python3 syn/pnr/shell.py msl_cpr_est --build p32 --out build/shells
+```
+
+It prints the cells, the shell ports, the cut instances and the dropped pin
+bits, and writes them to ``<name>.summary.json`` beside the shell netlist.
+
+A line of ``syn/pnr/blocks.list`` with ``MSL_SHELL=1`` is a shell. For such a
+line, ``layout.sh`` writes the shell into ``build/pnr/shells/`` before the flow
+starts, and ``config.mk`` gives it to the flow as ``SYNTH_NETLIST_FILES``, so the
+flow skips its own synthesis. The SDC, the flow steps and the signoff are those
+of every other line, and every shell port has the input or output delays of a
+module port. Note that the shell places its pins itself, not where the lanes
+are, so the wires from the own logic to the lanes stop at its edge.
+
+Most shells have far more pins than cells, so their dies are sized for their
+pins, at about 6 pins per um of die edge (``msl_cpr_ctrl`` routes at 7.4). The
+utilization on each line follows from the pin count, the cell and macro area
+and the 2 um core margin, and is at most the default 50%. The figures below are
+those of ``shell.py`` (``make synth`` cells, before the flow).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Module
+     - Cells
+     - Macros
+     - Cell area (um2)
+     - Module port bits
+     - Shell ports (in / out)
+     - Cut instances
+     - Dropped bits (lane to lane / tied / clock)
+     - Utilization (%)
+   * - top_shell
+     - ``msl_top``
+     - 158
+     - 0
+     - 33.9
+     - 3,780
+     - 1,677 / 2,121
+     - 9
+     - 34,771 / 0 / 9
+     - 0.035
+   * - ingest_shell
+     - ``msl_ingest``
+     - 348
+     - 0
+     - 59.7
+     - 5,361
+     - 2,564 / 2,124
+     - 6
+     - 5,120 / 0 / 6
+     - 0.034
+   * - timing_shell
+     - ``msl_timing``
+     - 712
+     - 0
+     - 137.1
+     - 6,013
+     - 2,609 / 2,843
+     - 5
+     - 8 / 4 / 5
+     - 0.061
+   * - cpr_est_shell
+     - ``msl_cpr_est``
+     - 6,883
+     - 0
+     - 1,306.6
+     - 743
+     - 1,520 / 2,208
+     - 35
+     - 160 / 16 / 35
+     - 3.9
+   * - frame_shell
+     - ``msl_frame``
+     - 8,760
+     - 0
+     - 2,446.4
+     - 2,698
+     - 1,408 / 17,792
+     - 192
+     - 0 / 16,384 / 192
+     - 0.29
+   * - cpr_refine_shell
+     - ``msl_cpr_refine``
+     - 9,079
+     - 14
+     - 1,908.9
+     - 2,646
+     - 1,530 / 3,108
+     - 98
+     - 514 / 0 / 98
+     - 3.7
+   * - cdc_ted_shell
+     - ``msl_cdc_ted``
+     - 9,492
+     - 0
+     - 1,839.0
+     - 3,993
+     - 2,046 / 3,968
+     - 62
+     - 0 / 0 / 62
+     - 1.0
+   * - cdc_shell
+     - ``msl_cdc``
+     - 9,597
+     - 0
+     - 2,432.5
+     - 5,961
+     - 2,584 / 10,240
+     - 517
+     - 61,312 / 2,560 / 517
+     - 0.4
+   * - equalizer_shell
+     - ``msl_equalizer``
+     - 17,018
+     - 41
+     - 2,558.9
+     - 5,426
+     - 2,208 / 66,694
+     - 125
+     - 66,816 / 7 / 125
+     - 0.12
+   * - demap_shell
+     - ``msl_demap``
+     - 19,787
+     - 0
+     - 3,371.4
+     - 3,657
+     - 1,536 / 51,072
+     - 64
+     - 0 / 0 / 64
+     - 0.061
+   * - ing_lane_shell
+     - ``msl_ing_lane``
+     - 19,790
+     - 0
+     - 3,047.8
+     - 1,170
+     - 1,664 / 4,864
+     - 64
+     - 0 / 64 / 64
+     - 3.0
+   * - tim_lane_shell
+     - ``msl_tim_lane``
+     - 22,748
+     - 0
+     - 3,699.3
+     - 1,335
+     - 1,024 / 5,440
+     - 64
+     - 768 / 0 / 64
+     - 3.5
+   * - eq_grad_shell
+     - ``msl_eq_grad``
+     - 34,383
+     - 0
+     - 4,490.4
+     - 773
+     - 112 / 1,408
+     - 4
+     - 0 / 0 / 4
+     - 50
+   * - ing_gs_shell
+     - ``msl_ing_gs``
+     - 48,873
+     - 0
+     - 6,594.0
+     - 2,567
+     - 1,952 / 3,328
+     - 64
+     - 672 / 0 / 64
+     - 6.3
+   * - cpr_shell
+     - ``msl_cpr``
+     - 53,448
+     - 34
+     - 6,919.5
+     - 4,520
+     - 3,599 / 6,571
+     - 135
+     - 14,226 / 1,024 / 135
+     - 2.8
+   * - freq_shell
+     - ``msl_freq``
+     - 55,813
+     - 0
+     - 8,976.7
+     - 3,625
+     - 6,786 / 13,316
+     - 161
+     - 2,216 / 862 / 161
+     - 0.92
+   * - eq_lane_shell
+     - ``msl_eq_lane``
+     - 166,167
+     - 0
+     - 21,444.6
+     - 2,563
+     - 256 / 6,240
+     - 8
+     - 0 / 0 / 8
+     - 15
+   * - eq_tap_bank_shell
+     - ``msl_eq_tap_bank``
+     - 179,343
+     - 0
+     - 23,716.9
+     - 5,854
+     - 0 / 0
+     - 0
+     - 0 / 0 / 0
+     - 41
+
+``msl_fft_core`` gets no shell because its own logic is empty. It only wires
+its butterflies, and its shell at P = 32 (``LOG2N = 7``) has no cell.
+
+The shells of ``msl_eq_lane`` and ``msl_eq_tap_bank`` are far past 40,000
+cells, because the tap products and tap words are written in the modules
+themselves, and the tap bank has no lane at all, so its shell is the whole
+bank. They will shrink once the products and words are modules of their own
+(``msl_eq_cmul`` and ``msl_eq_tap_word``), which ``shell.py`` boxes as soon as
+the tree has them. Their lines stay in the list until then. The shell of
+``msl_eq_grad`` is under 40,000 cells already. The shells of
+``msl_ing_gs``, ``msl_freq`` and ``msl_cpr`` are also past 40,000 cells, and
+those of ``msl_demap`` and ``msl_equalizer`` have over 50,000 pins, because each
+of their lanes takes its own copy of a wide setting or tap bus.
 
 Constraints and corners
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2341,8 +2582,8 @@ net with no DRC violation but ended with -3.9 ps of hold slack at the slow
 corner, on the reset removal check of a counter flop. It passes with the hold
 margin given above.
 
-These are 42 of the 50 lines of ``syn/pnr/blocks.list``. ``demap_llr_small``
-was stopped by the out-of-memory killer in detailed routing at 7.6 GB, and
+These are 42 of the 50 lines of ``syn/pnr/blocks.list`` that are not shells.
+``demap_llr_small`` was stopped by the out-of-memory killer in detailed routing at 7.6 GB, and
 ``ctrl_large`` and ``fft_bfly_shift1`` were still running when an earlier
 series of layouts ended. ``refine_window_large`` was stopped in this series
 to free the machine for the CI run. The other lines were not run for lack of machine time, so these
@@ -2358,6 +2599,74 @@ inputs passed with 5,322 cells, 698.7 um2, setup slacks of 1082.6 ps (slow)
 and 1626.1 ps (fast), hold slacks of 19.3 ps and 16.4 ps, 5,127 routed nets
 and no DRC violation in 75 minutes.
 
-The units that hold lanes, the equalizer products and tap bank, and the adder
-tree of ``msl_cdc_ted`` are not laid out. The tied butterflies carry the
-twiddles that missed before the product split, not the present worst one.
+The equalizer products and tap bank, and the units that hold lanes apart
+from the shells below, are not laid out. The adder tree of ``msl_cdc_ted`` is
+in its shell, which has not been run. The tied butterflies carry the twiddles
+that missed before the product split, not the present worst one.
+
+Shell results
+~~~~~~~~~~~~~
+
+The shells were laid out one at a time with two threads on a clone of the
+commit that adds them, with one build folder:
+
+```
+make pnr PNR_BLOCKS="top_shell" PNR_JOBS=1 PNR_CORES=2 BUILD_DIR=build/shell_pnr
+```
+
+Cells are counted after the flow, which adds port buffers, tie cells and
+repair buffers to the netlist of ``shell.py``. Minutes are the flow's step
+times on a machine shared with other layouts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Module
+     - Build
+     - Cells
+     - Area (um2)
+     - Setup, slow
+     - Hold, slow
+     - Setup, fast
+     - Hold, fast
+     - Routed nets
+     - DRC
+     - Minutes
+   * - top_shell
+     - ``msl_top``
+     - p32
+     - 227
+     - 317.6
+     - 1605.7
+     - 7.8
+     - 1786.9
+     - 3.6
+     - 4,093
+     - 0
+     - 36
+   * - ingest_shell
+     - ``msl_ingest``
+     - p32
+     - 466
+     - 550.7
+     - 1714.9
+     - 7.8
+     - 1876.6
+     - 3.6
+     - 5,446
+     - 0
+     - 51
+
+Both pass. Every net with two or more pins is routed, and the slacks are
+taken from the routed parasitics as for every other line. The first attempt at
+``top_shell`` kept the lane clock pins as ports. The flow then buffered the
+clock net at those ports, CTS skipped the net, and the routed layout missed
+hold at the fast corner by 2.8 ps, from ``rst_n`` to a flop on the unbuffered
+clock. Since then the clock pins are dropped, as described above.
+
+``timing_shell`` routed every net, but its report step was stopped by the
+out-of-memory killer at 7.9 GB while other layouts shared the machine, so it has
+no signoff figures. The other 15 shell lines were not run for lack of machine
+time. The shells of ``msl_frame``, ``msl_cdc``, ``msl_freq``, ``msl_demap`` and
+``msl_equalizer`` need dies of about 0.8 to 3 mm on a side for their pins.

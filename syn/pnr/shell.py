@@ -209,6 +209,10 @@ def cut(module, lane_types, directions):
 
     # Mark each net with what it reaches besides lanes
     reaches = {}
+    for left, right, _ in module["assigns"]:
+        for bit in left + right:
+            if bit[0] == "'":
+                reaches.setdefault(nets.find(bit), set()).add("tie")
     for name in module["dirs"]:
         for bit in bits_of(module, name):
             reaches.setdefault(nets.find(bit), set()).add("clock" if name == "clk" else "port")
@@ -235,7 +239,7 @@ def cut(module, lane_types, directions):
             if direction not in ("input", "output"):
                 sys.exit(f"pin {pin} of {name} ({lane_types[cell_type]}) has no direction")
             for offset, bit in enumerate(bits):
-                found = reaches.get(nets.find(bit), set())
+                found = {"tie"} if bit[0] == "'" else reaches.get(nets.find(bit), set())
 
                 # Leave the clock pins of the lanes to the parent's clock tree. Port buffering
                 # would put a buffer on a clock net that drives ports, and CTS skips such a net.
@@ -277,7 +281,6 @@ def bits_of(module, name):
     bounds = module["ranges"][name] or (0, 0)
     step = 1 if bounds[1] >= bounds[0] else -1
     return [(name, index) for index in range(bounds[0], bounds[1] + step, step)]
-
 
 
 def write_shell(path, module, ports, kept):
