@@ -58,9 +58,9 @@ def prepare_libs(lib_dir):
         if not os.path.exists(target):
             opener = gzip.open if name.endswith(".gz") else open
             with opener(os.path.join(PLATFORM, "lib", "NLDM", name), "rb") as src, \
-                    open(target + ".part", "wb") as dst:
+                    open(f"{target}.{os.getpid()}.part", "wb") as dst:
                 shutil.copyfileobj(src, dst)
-            os.rename(target + ".part", target)
+            os.rename(f"{target}.{os.getpid()}.part", target)
 
 
 def declared_parameters():

@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.dirname(HERE))
 import synth  # noqa: E402
 
 # Lanes boxed besides those of make synth, where the tree has them
-MORE_BOXES = ["msl_eq_adder_tree", "msl_cdc_ted_term", "msl_eq_cmul", "msl_eq_tap_word"]
+MORE_BOXES = ["msl_eq_adder_tree", "msl_cdc_ted_term"]
 STD_SUFFIX = "_ASAP7_75t_R"
 TIE_CELLS = {"TIEHIx1" + STD_SUFFIX, "TIELOx1" + STD_SUFFIX}
 
@@ -226,9 +226,12 @@ def cut(module, lane_types, directions):
             for bit in bits:
                 reaches.setdefault(nets.find(bit), set()).add("tie" if bit[0] == "'" else mark)
 
-    # Give each lane pin bit that meets logic or a port a port of its own
+    # Give each lane output that meets logic or a port a port of its own, and each net that feeds
+    # lane inputs one port. The fan-out of such a net to its lanes is set by the lane placement,
+    # which only the parent has, so the shell ends the net at one pin.
     ports = []
-    tally = {"lanes": 0, "dropped": 0, "tied": 0, "clock": 0}
+    shared = set()
+    tally = {"lanes": 0, "dropped": 0, "tied": 0, "clock": 0, "shared": 0}
     for cell_type, name, pins, _ in module["cells"]:
         if cell_type not in lane_types:
             continue
@@ -254,6 +257,11 @@ def cut(module, lane_types, directions):
                 if not found:
                     tally["dropped"] += 1
                     continue
+                if direction == "input":
+                    if nets.find(bit) in shared:
+                        tally["shared"] += 1
+                        continue
+                    shared.add(nets.find(bit))
                 port = mangle(f"{name}_{pin}")
                 if len(bits) > 1:
                     port += f"_{len(bits) - 1 - offset}"
@@ -371,6 +379,7 @@ def main():
         "dropped_bits": tally["dropped"],
         "tied_bits": tally["tied"],
         "clock_bits": tally["clock"],
+        "shared_bits": tally["shared"],
     }
     with open(base + ".summary.json", "w") as handle:
         json.dump(summary, handle, indent=1)
@@ -379,7 +388,7 @@ def main():
               f"{len(ports)} shell ports ({summary['shell_inputs']} in, "
               f"{summary['shell_outputs']} out), {tally['lanes']} instances cut, "
               f"{tally['dropped']} lane-to-lane, {tally['tied']} tied and {tally['clock']} clock pin "
-              f"bits dropped, see {base}.v")
+              f"bits dropped, {tally['shared']} lane inputs on a net that has a port, see {base}.v")
 
 
 if __name__ == "__main__":
