@@ -1633,25 +1633,35 @@ plain shifted adds, and ``MSL_HOLD_BUFFERS`` raises the number of hold buffers
 that timing repair may insert, in percent of the cell count (20 by default).
 ``HOLD_SLACK_MARGIN`` makes hold repair aim that many ps past zero.
 A wrapper ``syn/pnr/<module>.v`` is read in place of the module where one
-exists. One layout runs at a time with ``PNR_CORES`` threads (2 by default) and
-at most ``PNR_TIME_LIMIT`` seconds (4 hours). To run some of them, name them:
+exists.
+
+``make pnr`` runs ``PNR_JOBS`` layouts at a time, each with ``PNR_CORES``
+threads (2 by default). ``PNR_JOBS`` defaults to the number of cores divided
+by ``PNR_CORES``, and to no more than one layout per 8 GB of memory. A line
+with ``MSL_LARGE=1`` waits for every other such line, because the register
+file, the control unit and the demapper lane take 5 to 12 GB in detailed
+routing. Each layout may take ``PNR_TIME_LIMIT`` seconds (4 hours). If memory
+runs short, give fewer jobs. To run some of the layouts, name them:
 
 ```
 make pnr PNR_BLOCKS="cdc_round cpr_ctrl_large"
-```
-
-To run two at a time, give each its own build folder so that their logs stay
-apart:
-
-```
-make pnr PNR_BLOCKS="cdc_round" PNR_CORES=1 BUILD_DIR=build/pnrA &
-make pnr PNR_BLOCKS="cdc_coef" PNR_CORES=1 BUILD_DIR=build/pnrB &
 ```
 
 ``syn/pnr/report.py`` then writes ``summary.md`` in the build folder, and the
 target fails if any layout misses. A layout passes when every net with two or
 more pins is routed, the detailed router leaves no DRC violation, and neither
 corner has negative setup or hold slack after routing.
+
+The report also checks that the blocks list covers the design. It reads the
+module list that ``make synth`` writes (``build/synth/modules.json``), so run
+``make synth`` first. Every module of the large and small builds must be laid
+out by a line of its type and parameters, in its own build or in another build
+where ``make synth`` maps it to the same cells and area. A line lays out the
+helpers and lanes that its module contains. A module with lanes is also
+covered by a shell line of its type (below) when each of its lanes is
+covered. A module with fewer than 10 cells of its own only wires its lanes
+and needs no line. The target fails if the module list is missing or if any
+module is left without a layout, and the summary names each one.
 
 What is laid out
 ~~~~~~~~~~~~~~~~
