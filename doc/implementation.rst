@@ -1667,79 +1667,79 @@ What is laid out
 ~~~~~~~~~~~~~~~~
 
 The design is far past the 40,000 cells that one layout can take, so it is
-laid out module by module. Each leaf module is laid out whole with the
-helpers it contains. A module whose source does not depend on the build is
-laid out once, from the large build. A module that reads the build
-configuration is laid out in each build, and a module with parameters once
-per parameter set that the design uses. ``msl_fft_bfly`` is laid out with its
-twiddle on ports, where its twiddle products are general multipliers, and
-through the wrapper ``syn/pnr/msl_fft_bfly_tied.v`` with the four twiddles that
-missed the clock in ``make synth`` before the products were split. The wrapper
-ties the twiddle as the FFT stage does, so the products become shifted adds.
-The control unit (``msl_ctrl``) is laid out whole in each build, so that the
-wires between the register file, the sequencer and the monitor are covered.
+laid out unit by unit and module by module, every line from the one config and
+SDC. A line is one of two kinds:
 
-Modules past 40,000 cells are split at a module boundary or laid out at a
-reduced size that keeps their structure:
+- A leaf line lays out one module whole, with the helpers it contains. A
+  module whose source does not depend on the build is laid out once, from the
+  large build, and a module with parameters once per parameter set that the
+  design uses.
+- A shell line lays out the own logic of a module that holds lanes, with its
+  lane instances cut out (see "Shells" below).
+
+Every repeated module is a lane of its parent in ``make synth`` (the black
+boxes of ``syn/synth.py``), so a unit is covered by the shell of its own logic
+and by the layouts of its lanes, down to the leaves. ``report.py`` checks this
+against the module list of ``make synth`` (see above). The control unit
+(``msl_ctrl``) is laid out whole in each build, so that the wires between the
+register file, the sequencer and the monitor are covered. ``msl_fft_bfly`` is
+laid out with its twiddle on ports, where its twiddle products are general
+multipliers, which covers every constant twiddle, and through the wrapper
+``syn/pnr/msl_fft_bfly_tied.v`` with the four twiddles that missed the clock in
+``make synth`` before the products were split. The wrapper ties the twiddle as
+the FFT stage does, so the products become shifted adds.
+
+The modules past 40,000 cells are split at module boundaries:
 
 .. list-table::
    :header-rows: 1
 
    * - Module
-     - Cells, large / small (``make synth``)
-     - Layout
-     - Why it stands for the module
-   * - ``msl_demap_llr``
-     - 73,868 / 34,005
-     - ``demap_llr_small``, the small build (32 points, 5 LLR slots, 8 bits)
-     - The lane has the same point metrics, group and set minimum trees and LLR scaling in both builds. The large build adds 32 points, one slot and one bit.
-   * - ``msl_cdc_ted``
-     - 226,314 / 171,394
-     - ``cdc_ted_term``, one bin-pair term
-     - The detector is 98 (large) or 74 (small) copies of this term and a registered adder tree. The tree is not laid out.
+     - Cells, large / small (``make synth`` with the lanes inside)
+     - Layouts
    * - ``msl_eq_lane``
      - 194,484 / 143,771
-     - ``eq_tree_lane_large``, ``eq_tree_lane_small``, its adder trees (30 and 22 terms)
-     - The 60 (large) or 44 (small) complex tap products are written in the lane itself, so they cannot be split out. They are not laid out.
+     - ``eq_lane_shell``, ``eq_cmul_tap`` (one complex tap product, 60 or 44 in the lane), ``eq_tree_lane_large`` and ``eq_tree_lane_small`` (its adder trees of 30 and 22 terms)
    * - ``msl_eq_grad``
      - 40,062 / 40,062
-     - ``eq_tree_grad``, its adder tree (16 terms)
-     - The 16 complex products are written in the module and are not laid out.
+     - ``eq_grad_shell``, ``eq_cmul_error`` (one complex error product, 16 in the module), ``eq_tree_grad``
    * - ``msl_eq_tap_bank``
      - 168,057 / 123,072
-     - none
-     - The bank is 60 (large) or 44 (small) equal words. The tap count is set by the build configuration, not by a parameter, so no smaller bank can be built.
+     - ``eq_tap_bank_shell`` (snapshot and readback), ``eq_tap_pair``, ``eq_tap_pair_first`` and ``eq_tap_pair_second`` (a tap word with its row-swap partner, with each start value)
+   * - ``msl_demap_llr``
+     - 73,868 / 40,199
+     - ``demap_llr_shell_large``, ``demap_llr_shell_small`` (axis terms, point metrics and LLR scaling), ``demap_set_min_64`` and ``demap_set_min_32`` (one masked set minimum, 12 or 10 in the lane)
+   * - ``msl_cdc_ted``
+     - 226,314 / 171,394
+     - ``cdc_ted_shell`` (the registered adder tree), ``cdc_ted_term`` (one bin-pair term, 98 or 74 in the detector)
 
-The equalizer modules need a smaller tap count to be laid out whole. With a
-layout configuration of ``EQ_TAPS = 3`` (the include ``msl_cfg.vh`` of a build,
-which elaborates cleanly with slang), the tap bank would have 12 words and
-the lane 12 complex products, about a fifth of the large build, and every
-word, product and tree would keep its form. This configuration is not in the
-repository.
+The two words of a row swap are one module (``msl_eq_tap_pair``), because a
+word takes the scaled product of its partner without a register between them,
+and a layout of one word would time that path only to its edge.
 
 Shells
 ~~~~~~
 
-The units that hold repeated lanes are past 40,000 cells with their lanes, so
-their own logic is laid out apart from the lanes, as a shell. A shell is the
-module with its lane instances cut out, at P = 32 (``rtl/msl_p32.f``), which
-keeps one sub-block per cycle, 15 taps, 9 bits and every format with a quarter
-of the lanes. The lanes themselves are the leaf layouts above.
+A shell is the own logic of a module that holds lanes, with the lane instances
+cut out. A module whose own logic grows with P is laid out at P = 32
+(``rtl/msl_p32.f``), the reduced configuration, which keeps one sub-block per
+cycle, 15 taps, 9 bits and every format with a quarter of the lanes. The
+demapper lane does not grow with P and is laid out in each build.
 
 ``syn/pnr/shell.py`` writes the shell of one module. It synthesizes the module
 once with ``syn/synth.tcl``, with the lanes of ``make synth`` as black boxes and
-also ``msl_eq_adder_tree`` and ``msl_cdc_ted_term`` (and ``msl_eq_cmul`` and
-``msl_eq_tap_word`` where the tree has them). It then removes every lane
-instance from the netlist. Each lane pin bit whose net reaches a standard cell
-or a port of the module becomes a port of the shell, one per instance and bit,
-named after the instance path, the pin and the bit
-(``g_smp_0_u_sample_pol_i_3``). A lane input becomes a shell output, and a lane
-output a shell input. A pin bit is dropped when its net joins only lane pins,
-when it is tied to a constant, or when it is the clock. Tie cells that drove
-only lane pins are removed with them. The clock pins are left to the clock
-tree of the parent, because port buffering would put a buffer on a clock net
-that drives ports, and CTS skips such a net. The script stops on any netlist
-statement that it does not parse. To write a shell without laying it out, run:
+also ``msl_eq_adder_tree`` and ``msl_cdc_ted_term``, and then removes every lane
+instance from the netlist. Each lane output whose net reaches a standard cell
+or a port of the module becomes an input port of the shell, named after the
+instance path, the pin and the bit (``g_smp_0_u_sample_pol_i_3``). Each net of
+the module that feeds lane inputs becomes one output port, named after the
+first lane pin on it. The fan-out of such a net to its lanes depends on where
+the parent places them, which the shell cannot know. A lane pin is dropped
+when its net joins only lane pins, when it is tied to a constant, or when it
+is the clock. The clock pins are left to the clock tree of the parent, because
+port buffering would put a buffer on a clock net that drives ports, and CTS
+skips such a net. The script stops on any netlist statement that it does not
+parse. To write a shell without laying it out, run:
 
 ```
 python3 syn/pnr/shell.py msl_cpr_est --build p32 --out build/shells
@@ -1752,223 +1752,259 @@ A line of ``syn/pnr/blocks.list`` with ``MSL_SHELL=1`` is a shell. For such a
 line, ``layout.sh`` writes the shell into ``build/pnr/shells/`` before the flow
 starts, and ``config.mk`` gives it to the flow as ``SYNTH_NETLIST_FILES``, so the
 flow skips its own synthesis. The SDC, the flow steps and the signoff are those
-of every other line, and every shell port has the input or output delays of a
+of every other line, and every shell port has the input and output delays of a
 module port. Note that the shell places its pins itself, not where the lanes
-are, so the wires from the own logic to the lanes stop at its edge.
+are, so the wires from the own logic to the lanes stop at its edge and are not
+covered.
 
-Most shells have far more pins than cells, so their dies are sized for their
-pins, at about 6 pins per um of die edge (``msl_cpr_ctrl`` routes at 7.4). The
-utilization on each line follows from the pin count, the cell and macro area
-and the 2 um core margin, and is at most the default 50%. The figures below are
-those of ``shell.py`` (``make synth`` cells, before the flow).
+Most shells have more pins than their cells need, so their dies are sized for
+their pins, at about 6 pins per um of die edge (``msl_cpr_ctrl`` routes at
+7.4). The utilization on each line follows from the pins and the cell area,
+and is at most 50%. ``msl_fft_core`` gets no shell because it only wires its
+butterflies and its own logic has no cell.
+
+The figures below are those of ``shell.py`` (``make synth`` cells, before the flow).
 
 .. list-table::
    :header-rows: 1
 
    * - Line
      - Module
+     - Build
      - Cells
-     - Macros
      - Cell area (um2)
      - Module port bits
      - Shell ports (in / out)
      - Cut instances
      - Dropped bits (lane to lane / tied / clock)
+     - Lane inputs on a net with a port
      - Utilization (%)
    * - top_shell
      - ``msl_top``
+     - p32
      - 158
-     - 0
      - 33.9
      - 3,780
-     - 1,677 / 2,121
+     - 1,677 / 2,113
      - 9
      - 34,771 / 0 / 9
-     - 0.035
+     - 8
+     - 0.034
    * - ingest_shell
      - ``msl_ingest``
+     - p32
      - 348
-     - 0
      - 59.7
      - 5,361
-     - 2,564 / 2,124
+     - 2,564 / 2,100
      - 6
      - 5,120 / 0 / 6
+     - 24
      - 0.034
    * - timing_shell
      - ``msl_timing``
+     - p32
      - 712
-     - 0
      - 137.1
      - 6,013
-     - 2,609 / 2,843
+     - 2,609 / 2,683
      - 5
      - 8 / 4 / 5
-     - 0.061
+     - 160
+     - 0.062
+   * - eq_lane_shell
+     - ``msl_eq_lane``
+     - p32
+     - 799
+     - 119.3
+     - 2,563
+     - 256 / 2,520
+     - 68
+     - 12,480 / 0 / 68
+     - 600
+     - 0.24
+   * - eq_grad_shell
+     - ``msl_eq_grad``
+     - p32
+     - 997
+     - 131.6
+     - 773
+     - 112 / 704
+     - 20
+     - 2,816 / 0 / 20
+     - 0
+     - 3.0
    * - cpr_est_shell
      - ``msl_cpr_est``
+     - p32
      - 6,883
-     - 0
      - 1,306.6
      - 743
-     - 1,520 / 2,208
+     - 1,520 / 750
      - 35
      - 160 / 16 / 35
-     - 3.9
+     - 1,458
+     - 8.3
+   * - demap_llr_shell_small
+     - ``msl_demap_llr``
+     - small
+     - 8,327
+     - 1,203.6
+     - 371
+     - 160 / 770
+     - 10
+     - 0 / 320 / 10
+     - 4,350
+     - 40
    * - frame_shell
      - ``msl_frame``
+     - p32
      - 8,760
-     - 0
      - 2,446.4
      - 2,698
-     - 1,408 / 17,792
+     - 1,408 / 1,664
      - 192
      - 0 / 16,384 / 192
-     - 0.29
+     - 16,128
+     - 4.2
    * - cpr_refine_shell
      - ``msl_cpr_refine``
+     - p32
      - 9,079
-     - 14
      - 1,908.9
      - 2,646
-     - 1,530 / 3,108
+     - 1,530 / 1,992
      - 98
      - 514 / 0 / 98
-     - 3.7
+     - 1,116
+     - 2.9
    * - cdc_ted_shell
      - ``msl_cdc_ted``
+     - p32
      - 9,492
-     - 0
      - 1,839.0
      - 3,993
      - 2,046 / 3,968
      - 62
      - 0 / 0 / 62
+     - 0
      - 1.0
-   * - cdc_shell
-     - ``msl_cdc``
-     - 9,597
-     - 0
-     - 2,432.5
-     - 5,961
-     - 2,584 / 10,240
-     - 517
-     - 61,312 / 2,560 / 517
-     - 0.4
-   * - equalizer_shell
-     - ``msl_equalizer``
-     - 17,018
-     - 41
-     - 2,558.9
-     - 5,426
-     - 2,208 / 66,694
-     - 125
-     - 66,816 / 7 / 125
-     - 0.12
-   * - demap_shell
-     - ``msl_demap``
-     - 19,787
-     - 0
-     - 3,371.4
-     - 3,657
-     - 1,536 / 51,072
-     - 64
-     - 0 / 0 / 64
-     - 0.061
-   * - ing_lane_shell
-     - ``msl_ing_lane``
-     - 19,790
-     - 0
-     - 3,047.8
-     - 1,170
-     - 1,664 / 4,864
-     - 64
-     - 0 / 64 / 64
-     - 3.0
-   * - tim_lane_shell
-     - ``msl_tim_lane``
-     - 22,748
-     - 0
-     - 3,699.3
-     - 1,335
-     - 1,024 / 5,440
-     - 64
-     - 768 / 0 / 64
-     - 3.5
-   * - eq_grad_shell
-     - ``msl_eq_grad``
-     - 34,383
-     - 0
-     - 4,490.4
-     - 773
-     - 112 / 1,408
-     - 4
-     - 0 / 0 / 4
-     - 50
-   * - ing_gs_shell
-     - ``msl_ing_gs``
-     - 48,873
-     - 0
-     - 6,594.0
-     - 2,567
-     - 1,952 / 3,328
-     - 64
-     - 672 / 0 / 64
-     - 6.3
-   * - cpr_shell
-     - ``msl_cpr``
-     - 53,448
-     - 34
-     - 6,919.5
-     - 4,520
-     - 3,599 / 6,571
-     - 135
-     - 14,226 / 1,024 / 135
-     - 2.8
-   * - freq_shell
-     - ``msl_freq``
-     - 55,813
-     - 0
-     - 8,976.7
-     - 3,625
-     - 6,786 / 13,316
-     - 161
-     - 2,216 / 862 / 161
-     - 0.92
-   * - eq_lane_shell
-     - ``msl_eq_lane``
-     - 166,167
-     - 0
-     - 21,444.6
-     - 2,563
-     - 256 / 6,240
-     - 8
-     - 0 / 0 / 8
-     - 15
    * - eq_tap_bank_shell
      - ``msl_eq_tap_bank``
-     - 179,343
-     - 0
-     - 23,716.9
+     - p32
+     - 9,524
+     - 1,418.9
      - 5,854
-     - 0 / 0
-     - 0
-     - 0 / 0 / 0
-     - 41
+     - 1,920 / 3,893
+     - 30
+     - 0 / 0 / 30
+     - 1,537
+     - 0.6
+   * - cdc_shell
+     - ``msl_cdc``
+     - p32
+     - 9,597
+     - 2,432.5
+     - 5,961
+     - 2,584 / 5,283
+     - 517
+     - 61,312 / 2,560 / 517
+     - 4,957
+     - 0.73
+   * - demap_llr_shell_large
+     - ``msl_demap_llr``
+     - large
+     - 11,054
+     - 1,611.7
+     - 823
+     - 192 / 1,666
+     - 12
+     - 0 / 768 / 12
+     - 10,622
+     - 12
+   * - equalizer_shell
+     - ``msl_equalizer``
+     - p32
+     - 17,018
+     - 2,558.9
+     - 5,426
+     - 2,208 / 6,475
+     - 125
+     - 66,816 / 7 / 125
+     - 60,219
+     - 0.74
+   * - demap_shell
+     - ``msl_demap``
+     - p32
+     - 19,787
+     - 3,371.4
+     - 3,657
+     - 1,536 / 2,058
+     - 64
+     - 0 / 0 / 64
+     - 49,014
+     - 3.7
+   * - ing_lane_shell
+     - ``msl_ing_lane``
+     - p32
+     - 19,790
+     - 3,047.8
+     - 1,170
+     - 1,664 / 579
+     - 64
+     - 0 / 64 / 64
+     - 4,285
+     - 15
+   * - tim_lane_shell
+     - ``msl_tim_lane``
+     - p32
+     - 22,748
+     - 3,699.3
+     - 1,335
+     - 1,024 / 715
+     - 64
+     - 768 / 0 / 64
+     - 4,725
+     - 22
+   * - ing_gs_shell
+     - ``msl_ing_gs``
+     - p32
+     - 48,873
+     - 6,594.0
+     - 2,567
+     - 1,952 / 1,312
+     - 64
+     - 672 / 0 / 64
+     - 2,016
+     - 11
+   * - cpr_shell
+     - ``msl_cpr``
+     - p32
+     - 53,448
+     - 6,919.5
+     - 4,520
+     - 3,599 / 5,104
+     - 135
+     - 14,226 / 1,024 / 135
+     - 1,467
+     - 2.2
+   * - freq_shell
+     - ``msl_freq``
+     - p32
+     - 55,813
+     - 8,976.7
+     - 3,625
+     - 6,786 / 6,989
+     - 161
+     - 2,216 / 862 / 161
+     - 6,327
+     - 1.7
 
-``msl_fft_core`` gets no shell because its own logic is empty. It only wires
-its butterflies, and its shell at P = 32 (``LOG2N = 7``) has no cell.
-
-The shells of ``msl_eq_lane`` and ``msl_eq_tap_bank`` are far past 40,000
-cells, because the tap products and tap words are written in the modules
-themselves, and the tap bank has no lane at all, so its shell is the whole
-bank. They will shrink once the products and words are modules of their own
-(``msl_eq_cmul`` and ``msl_eq_tap_word``), which ``shell.py`` boxes as soon as
-the tree has them. Their lines stay in the list until then. The shell of
-``msl_eq_grad`` is under 40,000 cells already. The shells of
-``msl_ing_gs``, ``msl_freq`` and ``msl_cpr`` are also past 40,000 cells, and
-those of ``msl_demap`` and ``msl_equalizer`` have over 50,000 pins, because each
-of their lanes takes its own copy of a wide setting or tap bus.
+The own logic of ``msl_ing_gs``, ``msl_cpr`` and ``msl_freq`` is past 40,000
+cells even at P = 32 (the Gram-Schmidt sums of the sample lanes, the
+derotation lines and error sums of the carrier recovery, and the coarse
+estimator sums of the frequency unit). Their shell lines are in the list, but
+they need a further split at a module boundary to be laid out.
 
 Constraints and corners
 ~~~~~~~~~~~~~~~~~~~~~~~
