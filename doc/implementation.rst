@@ -124,10 +124,10 @@ What the figures leave out
 Runs of the present flow
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The present flow was run on single units only, each from an empty build
+The present flow was first run on single units, each from an empty build
 folder on a machine with 8 cores shared with other jobs, at loads between
 about 5 and 20. Every module of these runs was synthesized and timed, and
-none has a negative slack.
+none has a negative slack. The whole-build run is under "Results" below.
 
 .. list-table::
    :header-rows: 1
@@ -237,24 +237,29 @@ table, so the cause was not found.
 Results
 ~~~~~~~
 
-The tables below come from the earlier flow (``syn/run_synth.py``, since
-removed), which modelled each lane by the setup time of each input bus and
-the clock-to-output time of each output bus from the lane's own timing run.
-That model had no path through a lane, so the APB path from ``msl_regs``
-through ``msl_seq`` back into ``msl_regs`` was not timed. It synthesized
-each module with the same commands as the present flow, but it tied the
-twiddles through generated wrappers and timed each batch of 32 butterflies as
-one netlist, and the figure of a butterfly moved by up to about 130 ps with
-its batch. The present flow has not yet been run on the whole of either build.
+These figures are of one ``make synth`` of both builds with the present flow,
+on a tree whose RTL differs from the present one only in the demapper lane,
+where the masked set minimums were later moved into ``msl_demap_set_min``
+with no change of logic (see "Demapper lane" below). Every unique module of
+both builds was synthesized and timed, no module has a negative setup slack,
+and the command ended with a pass.
 
-The tables list every module with a result in that run. Cells and area are
-per instance and exclude the lanes. The worst setup slack of a parent includes
-the paths into and out of its lanes. "Not timed" means that the module was
-synthesized but has no timing result.
+The run started as a plain ``make synth`` with 2 tool runs at a time, on a
+machine that was also running 6 to 8 layouts. After 3 hours and 4 minutes it
+had written the netlist of every module and timed 29 of them, and it was
+stopped, because the 512 butterfly timings of the queue would not have ended
+within the session. It was then started again as ``make synth SYNTH_JOBS=6
+SYNTH_FLAGS=--reuse``, which kept every netlist and timing of the first part,
+all newer than the RTL, and ended in 2,232 s of wall time with 6,486 processor
+seconds, the largest tool run taking 1.03 GB. The flow was not changed between
+the two parts.
+
+Cells and area are per instance and exclude the lanes. The worst setup slack
+of a parent includes the paths into and out of its lanes. The worst slack of
+the whole design is 81.9 ps, in ``msl_freq_quartic`` of both builds.
 
 Large build
 ^^^^^^^^^^^
-
 
 .. list-table::
    :header-rows: 1
@@ -266,386 +271,368 @@ Large build
      - Area each (um2)
      - Cells, all instances
      - Worst setup slack (ps)
-   * - msl_cdc
+   * - ``msl_cdc``
      - 1
      - 1
      - 34365
      - 8883.2
      - 34365
-     - 136.3
-   * - msl_cdc_cmul
+     - 283.8
+   * - ``msl_cdc_cmul``
      - 1
      - 1024
-     - 4310
-     - 584.0
-     - 4413440
-     - 298.1
-   * - msl_cdc_coef
+     - 4478
+     - 595.3
+     - 4585472
+     - 293.7
+   * - ``msl_cdc_coef``
      - 1
      - 512
      - 347
      - 56.5
      - 177664
      - 1730.4
-   * - msl_cdc_round
+   * - ``msl_cdc_round``
      - 1
      - 512
      - 82
      - 14.7
      - 41984
      - 1654.6
-   * - msl_cdc_ted
+   * - ``msl_cdc_ted``
      - 1
      - 1
-     - 226314
-     - 31261.1
-     - 226314
-     - 163.9
-   * - msl_cordic
-     - 2
-     - 9
-     - 3286 to 4791
-     - 510.9 to 743.4
-     - 31079
-     - 907.4
-   * - msl_cpr
+     - 15126
+     - 2948.8
+     - 15126
+     - 311.7
+   * - ``msl_cdc_ted_term``
+     - 1
+     - 98
+     - 2156
+     - 289.9
+     - 211288
+     - 373.6
+   * - ``msl_cordic``
+     - 3
+     - 25
+     - 3107 to 4747
+     - 491.6 to 740.3
+     - 81611
+     - 945.4
+   * - ``msl_cpr``
      - 1
      - 1
-     - 50152
-     - 6192.3
-     - 50152
-     - 238.3
-   * - msl_cpr_cov
+     - 53253
+     - 6901.1
+     - 53253
+     - 413.0
+   * - ``msl_cpr_cov``
      - 1
      - 256
-     - 4444
-     - 579.6
-     - 1137664
-     - 331.4
-   * - msl_cpr_ctrl
+     - 5185
+     - 682.2
+     - 1327360
+     - 249.7
+   * - ``msl_cpr_ctrl``
      - 1
      - 1
-     - 67
-     - 11.6
-     - 67
-     - 1693.1
-   * - msl_cpr_est
+     - 70
+     - 12.1
+     - 70
+     - 1693.0
+   * - ``msl_cpr_decide``
+     - 2
+     - 576
+     - 264 to 313
+     - 28.7 to 37.5
+     - 155200
+     - 889.8
+   * - ``msl_cpr_est``
      - 1
      - 2
-     - 22430
-     - 4398.0
-     - 44860
-     - 286.7
-   * - msl_cpr_slicer
+     - 26563
+     - 5121.3
+     - 53126
+     - 427.1
+   * - ``msl_cpr_product``
      - 1
-     - 32
-     - 2198
-     - 306.9
-     - 70336
-     - 475.1
-   * - msl_cpr_unwrap
+     - 512
+     - 605
+     - 75.8
+     - 309760
+     - 1035.1
+   * - ``msl_cpr_refine``
+     - 1
+     - 4
+     - 35626
+     - 7527.0
+     - 142504
+     - 481.6
+   * - ``msl_cpr_slicer``
+     - 1
+     - 64
+     - 2059
+     - 291.8
+     - 131776
+     - 518.6
+   * - ``msl_cpr_unwrap``
      - 1
      - 2
-     - 4761
-     - 508.8
-     - 9522
-     - 810.8
-   * - msl_cpr_window
-     - 1
+     - 4749
+     - 510.4
+     - 9498
+     - 851.8
+   * - ``msl_cpr_window``
      - 2
-     - 8792
-     - 1502.4
-     - 17584
-     - 564.7
-   * - msl_ctrl
+     - 6
+     - 8789 to 9997
+     - 1384.7 to 1690.2
+     - 55150
+     - 448.4
+   * - ``msl_ctrl``
      - 1
      - 1
      - 0
      - 0.0
      - 0
-     - 349.7
-   * - msl_demap
+     - 304.5
+   * - ``msl_demap``
      - 1
      - 1
-     - 43078
-     - 7603.5
-     - 43078
-     - 280.0
-   * - msl_demap_llr
+     - 42447
+     - 7611.4
+     - 42447
+     - 347.5
+   * - ``msl_demap_llr``
      - 1
      - 256
-     - 73868
-     - 8158.4
-     - 18910208
-     - 356.0
-   * - msl_eq_grad
+     - 73270
+     - 8091.4
+     - 18757120
+     - 383.6
+   * - ``msl_eq_adder_tree``
+     - 2
+     - 1264
+     - 1563 to 3733
+     - 299.5 to 705.8
+     - 4197712
+     - 777.7
+   * - ``msl_eq_cmul``
+     - 2
+     - 8640
+     - 2044 to 2788
+     - 268.7 to 358.9
+     - 23374080
+     - 459.4
+   * - ``msl_eq_grad``
      - 1
      - 60
-     - 40062
-     - 5628.7
-     - 2403720
-     - 582.2
-   * - msl_eq_lane
+     - 1004
+     - 132.7
+     - 60240
+     - 678.8
+   * - ``msl_eq_lane``
      - 1
      - 128
-     - 194484
-     - 26882.0
-     - 24893952
-     - 327.5
-   * - msl_eq_radius_error
+     - 840
+     - 123.0
+     - 107520
+     - 428.8
+   * - ``msl_eq_radius_error``
      - 1
      - 32
-     - 2608
-     - 376.5
-     - 83456
-     - 636.1
-   * - msl_eq_tap_bank
+     - 2635
+     - 378.3
+     - 84320
+     - 596.8
+   * - ``msl_eq_tap_bank``
      - 1
      - 1
-     - 184032
-     - 23976.9
-     - 184032
-     - 11.7
-   * - msl_equalizer
+     - 9522
+     - 1418.6
+     - 9522
+     - 343.4
+   * - ``msl_eq_tap_pair``
+     - 3
+     - 30
+     - 5621 to 5697
+     - 741.4 to 745.9
+     - 168755
+     - 215.5
+   * - ``msl_equalizer``
      - 1
      - 1
-     - 16701
-     - 2493.6
-     - 16701
-     - 50.0
-   * - msl_farrow_tap
+     - 16655
+     - 2526.3
+     - 16655
+     - 260.0
+   * - ``msl_farrow_tap``
      - 2
      - 2048
-     - 2186 to 2555
-     - 293.0 to 339.9
-     - 4854784
-     - 537.6
-   * - msl_fft_bfly
+     - 2184 to 2528
+     - 293.6 to 338.4
+     - 4825088
+     - 545.9
+   * - ``msl_fft_bfly``
      - 512
      - 9216
-     - 564 to 3779
-     - 109.4 to 538.8
-     - 19955848
-     - 449.0
-   * - msl_fft_core
+     - 508 to 3763
+     - 105.8 to 541.4
+     - 20194192
+     - 258.2
+   * - ``msl_fft_core``
      - 2
      - 4
      - 2
      - 0.1
      - 8
-     - 463.9
-   * - msl_frame
+     - 244.2
+   * - ``msl_frame``
      - 1
      - 1
-     - 23650
-     - 7931.2
-     - 23650
-     - 1033.5
-   * - msl_frame_match
+     - 31708
+     - 9116.1
+     - 31708
+     - 704.8
+   * - ``msl_frame_match``
      - 1
      - 512
-     - 1408
-     - 200.4
-     - 720896
-     - 1261.4
-   * - msl_frame_rotate
+     - 1414
+     - 200.8
+     - 723968
+     - 1218.3
+   * - ``msl_frame_rotate``
      - 1
      - 256
      - 156
      - 21.8
      - 39936
-     - 1576.0
-   * - msl_freq
+     - 1576.2
+   * - ``msl_freq``
      - 1
      - 1
-     - 31484
-     - 4772.5
-     - 31484
-     - 263.0
-   * - msl_freq_lane
+     - 70999
+     - 10880.3
+     - 70999
+     - 128.2
+   * - ``msl_freq_lane``
      - 1
      - 128
-     - 1489
-     - 197.8
-     - 190592
-     - 506.6
-   * - msl_freq_pair
+     - 1513
+     - 200.8
+     - 193664
+     - 548.6
+   * - ``msl_freq_pair``
      - 1
-     - 36
-     - 4373
-     - 575.0
-     - 157428
-     - 290.6
-   * - msl_freq_quartic
+     - 66
+     - 4335
+     - 573.3
+     - 286110
+     - 215.1
+   * - ``msl_freq_quartic``
      - 2
-     - 40
-     - 4482 to 5605
-     - 594.5 to 709.6
-     - 215216
-     - -68.6
-   * - msl_ing_gs
+     - 72
+     - 4490 to 5469
+     - 593.2 to 710.2
+     - 385936
+     - 81.9
+   * - ``msl_ing_gs``
      - 1
      - 2
-     - 48873
-     - 6594.0
-     - 97746
-     - 578.2
-   * - msl_ing_gs_sample
+     - 48608
+     - 6589.2
+     - 97216
+     - 574.5
+   * - ``msl_ing_gs_sample``
      - 1
      - 512
-     - 1598
-     - 220.3
-     - 818176
-     - 633.4
-   * - msl_ing_lane
+     - 1626
+     - 222.7
+     - 832512
+     - 582.1
+   * - ``msl_ing_lane``
      - 1
      - 4
-     - 72784
-     - 11128.4
-     - 291136
-     - 460.6
-   * - msl_ingest
+     - 73258
+     - 11169.6
+     - 293032
+     - 531.5
+   * - ``msl_ingest``
      - 1
      - 1
      - 348
      - 59.7
      - 348
-     - 575.2
-   * - msl_monitor
+     - 542.7
+   * - ``msl_monitor``
      - 1
      - 1
-     - 4460
-     - 723.0
-     - 4460
-     - 446.8
-   * - msl_regs
+     - 6755
+     - 1096.7
+     - 6755
+     - 350.8
+   * - ``msl_regs``
      - 1
      - 1
-     - 10845
-     - 1543.4
-     - 10845
-     - 1174.7
-   * - msl_regs_apb
+     - 11096
+     - 1559.3
+     - 11096
+     - 1200.7
+   * - ``msl_regs_apb``
      - 1
      - 1
-     - 375
-     - 54.5
-     - 375
-     - 1662.5
-   * - msl_rotate
+     - 382
+     - 54.8
+     - 382
+     - 1642.7
+   * - ``msl_rotate``
      - 2
-     - 544
-     - 3285 to 3517
-     - 427.4 to 455.4
-     - 1794464
-     - 505.7
-   * - msl_seq
+     - 1088
+     - 3325 to 3526
+     - 428.9 to 457.2
+     - 3630464
+     - 547.6
+   * - ``msl_seq``
      - 1
      - 1
-     - 1566
-     - 211.3
-     - 1566
-     - 367.7
-   * - msl_tim_lane
+     - 1562
+     - 212.1
+     - 1562
+     - 381.8
+   * - ``msl_tim_lane``
      - 1
      - 4
-     - 90960
-     - 13707.3
-     - 363840
-     - 400.5
-   * - msl_tim_nco
+     - 92757
+     - 13744.9
+     - 371028
+     - 438.0
+   * - ``msl_tim_nco``
      - 1
      - 1
-     - 1752
-     - 256.4
-     - 1752
-     - 380.8
-   * - msl_timing
+     - 1772
+     - 257.2
+     - 1772
+     - 320.9
+   * - ``msl_timing``
      - 1
      - 1
-     - 733
-     - 138.5
-     - 733
-     - 344.1
-   * - msl_top
+     - 729
+     - 138.4
+     - 729
+     - 397.5
+   * - ``msl_top``
      - 1
      - 1
-     - 12
-     - 4.0
-     - 12
-     - 220.8
+     - 182
+     - 39.0
+     - 182
+     - 355.9
 
-
-Instance-weighted total: 82365473 standard cells, 11.102 mm2 of standard-cell area, 0.018 mm2 of macros (134 fakeregfile_32x46, 29 fakeregfile_64x64).
-
-One FFT core (LOG2N=9, SHIFT_MASK=511), 2 in the build:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Twiddles
-     - Butterflies
-     - 16x16 multipliers
-     - Cells
-     - Area (um2)
-   * - Through ports
-     - 2304
-     - 18432
-     - 13588992
-     - 1851407
-   * - Constant, 256 distinct
-     - 2304 (766 without a multiplier)
-     - 11272
-     - 5057937
-     - 764528
-
-
-One FFT core (LOG2N=9, SHIFT_MASK=0), 2 in the build:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Twiddles
-     - Butterflies
-     - 16x16 multipliers
-     - Cells
-     - Area (um2)
-   * - Through ports
-     - 2304
-     - 18432
-     - 13425408
-     - 1837869
-   * - Constant, 256 distinct
-     - 2304 (766 without a multiplier)
-     - 11272
-     - 4919987
-     - 749600
-
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Startpoint
-     - Endpoint
-     - Slack (ps)
-   * - msl_freq_quartic
-     - shift_s3[2]
-     - quad_re[0]
-     - -68.6
-
-
-Modules with a path from an input straight to an output:
-
-- msl_regs_apb: 175.1 ps
-- msl_regs: 749.2 ps
-- msl_seq: 1097.0 ps
-- msl_monitor: 177.1 ps
-- msl_cpr_ctrl: 249.9 ps
+Instance-weighted total: 86202265 standard cells, 11.604 mm2, macros: 358 fakeregfile_32x46, 29 fakeregfile_64x64.
 
 Small build
 ^^^^^^^^^^^
-
 
 .. list-table::
    :header-rows: 1
@@ -657,540 +644,417 @@ Small build
      - Area each (um2)
      - Cells, all instances
      - Worst setup slack (ps)
-   * - msl_cdc
+   * - ``msl_cdc``
      - 1
      - 1
-     - 17911
+     - 17915
      - 4595.5
-     - 17911
-     - 114.2
-   * - msl_cdc_cmul
+     - 17915
+     - 283.8
+   * - ``msl_cdc_cmul``
      - 1
      - 512
-     - 4310
-     - 584.0
-     - 2206720
-     - 298.1
-   * - msl_cdc_coef
+     - 4478
+     - 595.3
+     - 2292736
+     - 293.7
+   * - ``msl_cdc_coef``
      - 1
      - 256
      - 347
      - 56.5
      - 88832
      - 1730.4
-   * - msl_cdc_round
+   * - ``msl_cdc_round``
      - 1
      - 256
      - 82
      - 14.7
      - 20992
      - 1654.6
-   * - msl_cdc_ted
+   * - ``msl_cdc_ted``
      - 1
      - 1
-     - 171394
-     - 23659.2
-     - 171394
-     - 141.8
-   * - msl_cordic
-     - 2
-     - 5
-     - 3286 to 4791
-     - 510.9 to 743.4
-     - 17935
-     - 907.4
-   * - msl_cpr
+     - 11439
+     - 2238.1
+     - 11439
+     - 310.8
+   * - ``msl_cdc_ted_term``
+     - 1
+     - 74
+     - 2156
+     - 289.9
+     - 159544
+     - 373.6
+   * - ``msl_cordic``
+     - 3
+     - 13
+     - 3107 to 4747
+     - 491.6 to 740.3
+     - 43179
+     - 945.4
+   * - ``msl_cpr``
      - 1
      - 1
-     - 49709
-     - 6158.8
-     - 49709
-     - 454.6
-   * - msl_cpr_cov
+     - 53081
+     - 6858.1
+     - 53081
+     - 507.9
+   * - ``msl_cpr_cov``
      - 1
      - 128
-     - 3520
-     - 465.3
-     - 450560
-     - 438.1
-   * - msl_cpr_ctrl
+     - 4048
+     - 546.3
+     - 518144
+     - 308.7
+   * - ``msl_cpr_ctrl``
      - 1
      - 1
-     - 71
-     - 12.4
-     - 71
-     - 1732.3
-   * - msl_cpr_est
+     - 74
+     - 12.9
+     - 74
+     - 1693.0
+   * - ``msl_cpr_decide``
+     - 2
+     - 320
+     - 264 to 313
+     - 28.7 to 37.5
+     - 87616
+     - 889.8
+   * - ``msl_cpr_est``
      - 1
      - 2
-     - 11617
-     - 2238.2
-     - 23234
-     - 590.5
-   * - msl_cpr_slicer
+     - 13765
+     - 2611.8
+     - 27530
+     - 596.8
+   * - ``msl_cpr_product``
      - 1
-     - 32
-     - 2198
-     - 306.9
-     - 70336
-     - 475.1
-   * - msl_cpr_unwrap
+     - 256
+     - 557
+     - 69.4
+     - 142592
+     - 1047.9
+   * - ``msl_cpr_refine``
+     - 1
+     - 4
+     - 17394
+     - 3618.2
+     - 69576
+     - 481.6
+   * - ``msl_cpr_slicer``
+     - 1
+     - 64
+     - 2059
+     - 291.8
+     - 131776
+     - 518.6
+   * - ``msl_cpr_unwrap``
      - 1
      - 2
-     - 2430
-     - 268.2
-     - 4860
-     - 1165.1
-   * - msl_cpr_window
-     - 1
+     - 2410
+     - 264.4
+     - 4820
+     - 1127.6
+   * - ``msl_cpr_window``
      - 2
-     - 4731
-     - 830.7
-     - 9462
-     - 652.6
-   * - msl_ctrl
+     - 6
+     - 4534 to 5472
+     - 774.9 to 951.7
+     - 29080
+     - 585.6
+   * - ``msl_ctrl``
      - 1
      - 1
      - 0
      - 0.0
      - 0
-     - 358.8
-   * - msl_demap
+     - 346.2
+   * - ``msl_demap``
      - 1
      - 1
-     - 18804
-     - 3382.9
-     - 18804
-     - 317.1
-   * - msl_demap_llr
+     - 18502
+     - 3404.0
+     - 18502
+     - 324.2
+   * - ``msl_demap_llr``
      - 1
      - 128
-     - 34005
-     - 3894.5
-     - 4352640
-     - 436.1
-   * - msl_eq_grad
+     - 34172
+     - 3907.9
+     - 4374016
+     - 400.2
+   * - ``msl_eq_adder_tree``
+     - 2
+     - 688
+     - 1563 to 2715
+     - 299.5 to 522.6
+     - 1665168
+     - 795.1
+   * - ``msl_eq_cmul``
+     - 2
+     - 3520
+     - 2044 to 2788
+     - 268.7 to 358.9
+     - 9289984
+     - 459.4
+   * - ``msl_eq_grad``
      - 1
      - 44
-     - 40062
-     - 5628.7
-     - 1762728
-     - 582.2
-   * - msl_eq_lane
+     - 1004
+     - 132.7
+     - 44176
+     - 678.8
+   * - ``msl_eq_lane``
      - 1
      - 64
-     - 143771
-     - 19860.8
-     - 9201344
-     - 304.6
-   * - msl_eq_radius_error
+     - 840
+     - 123.0
+     - 53760
+     - 428.8
+   * - ``msl_eq_radius_error``
      - 1
      - 32
-     - 2608
-     - 376.5
-     - 83456
-     - 636.1
-   * - msl_eq_tap_bank
+     - 2635
+     - 378.3
+     - 84320
+     - 596.8
+   * - ``msl_eq_tap_bank``
      - 1
      - 1
-     - 134398
-     - 17561.7
-     - 134398
-     - -14.5
-   * - msl_equalizer
+     - 6961
+     - 1037.3
+     - 6961
+     - 343.4
+   * - ``msl_eq_tap_pair``
+     - 3
+     - 22
+     - 5621 to 5697
+     - 741.4 to 745.9
+     - 123787
+     - 215.5
+   * - ``msl_equalizer``
      - 1
      - 1
-     - 16390
-     - 2424.2
-     - 16390
-     - 72.1
-   * - msl_farrow_tap
+     - 16464
+     - 2468.4
+     - 16464
+     - 156.9
+   * - ``msl_farrow_tap``
      - 2
      - 1024
-     - 2186 to 2555
-     - 293.0 to 339.9
-     - 2427392
-     - 537.6
-   * - msl_fft_bfly
+     - 2184 to 2528
+     - 293.6 to 338.4
+     - 2412544
+     - 545.9
+   * - ``msl_fft_bfly``
      - 256
      - 4096
-     - 564 to 3647
-     - 109.4 to 522.8
-     - 8491962
-     - 470.7
-   * - msl_fft_core
+     - 508 to 3748
+     - 105.8 to 533.2
+     - 8577188
+     - 258.2
+   * - ``msl_fft_core``
      - 2
      - 4
      - 2
      - 0.1
      - 8
-     - 506.4
-   * - msl_frame
+     - 244.2
+   * - ``msl_frame``
      - 1
      - 1
-     - 12381
-     - 4067.0
-     - 12381
-     - 586.7
-   * - msl_frame_match
+     - 16387
+     - 4662.6
+     - 16387
+     - 803.5
+   * - ``msl_frame_match``
      - 1
      - 256
-     - 1408
-     - 200.4
-     - 360448
-     - 1261.4
-   * - msl_frame_rotate
+     - 1414
+     - 200.8
+     - 361984
+     - 1218.3
+   * - ``msl_frame_rotate``
      - 1
      - 128
      - 156
      - 21.8
      - 19968
-     - 1576.0
-   * - msl_freq
+     - 1576.2
+   * - ``msl_freq``
      - 1
      - 1
-     - 21857
-     - 3518.9
-     - 21857
-     - 263.0
-   * - msl_freq_lane
+     - 61248
+     - 9615.1
+     - 61248
+     - 203.1
+   * - ``msl_freq_lane``
      - 1
      - 64
-     - 1489
-     - 197.8
-     - 95296
-     - 506.6
-   * - msl_freq_pair
+     - 1513
+     - 200.8
+     - 96832
+     - 548.6
+   * - ``msl_freq_pair``
      - 1
-     - 32
-     - 4373
-     - 575.0
-     - 139936
-     - 290.6
-   * - msl_freq_quartic
+     - 62
+     - 4335
+     - 573.3
+     - 268770
+     - 215.1
+   * - ``msl_freq_quartic``
      - 2
-     - 36
-     - 4482 to 5605
-     - 594.5 to 709.6
-     - 197288
-     - -68.6
-   * - msl_ing_gs
+     - 68
+     - 4490 to 5469
+     - 593.2 to 710.2
+     - 367976
+     - 81.9
+   * - ``msl_ing_gs``
      - 1
      - 2
-     - 48873
-     - 6594.0
-     - 97746
-     - 590.8
-   * - msl_ing_gs_sample
+     - 49240
+     - 6632.8
+     - 98480
+     - 565.6
+   * - ``msl_ing_gs_sample``
      - 1
      - 256
-     - 1598
-     - 220.3
-     - 409088
-     - 633.4
-   * - msl_ing_lane
+     - 1626
+     - 222.7
+     - 416256
+     - 582.1
+   * - ``msl_ing_lane``
      - 1
      - 4
-     - 37445
-     - 5740.1
-     - 149780
-     - 450.2
-   * - msl_ingest
+     - 37793
+     - 5766.9
+     - 151172
+     - 534.2
+   * - ``msl_ingest``
      - 1
      - 1
      - 348
      - 59.7
      - 348
-     - 575.2
-   * - msl_monitor
+     - 508.3
+   * - ``msl_monitor``
      - 1
      - 1
-     - 4448
-     - 721.7
-     - 4448
-     - 435.6
-   * - msl_regs
+     - 6789
+     - 1097.0
+     - 6789
+     - 356.9
+   * - ``msl_regs``
      - 1
      - 1
-     - 10928
-     - 1539.3
-     - 10928
-     - 1076.6
-   * - msl_regs_apb
+     - 11170
+     - 1561.9
+     - 11170
+     - 1108.2
+   * - ``msl_regs_apb``
      - 1
      - 1
-     - 375
-     - 54.5
-     - 375
-     - 1662.5
-   * - msl_rotate
+     - 382
+     - 54.8
+     - 382
+     - 1642.7
+   * - ``msl_rotate``
      - 2
-     - 288
-     - 3285 to 3517
-     - 427.4 to 455.4
-     - 953504
-     - 505.7
-   * - msl_seq
+     - 576
+     - 3325 to 3526
+     - 428.9 to 457.2
+     - 1928064
+     - 547.6
+   * - ``msl_seq``
      - 1
      - 1
-     - 1558
-     - 210.4
-     - 1558
-     - 411.2
-   * - msl_tim_lane
+     - 1568
+     - 211.7
+     - 1568
+     - 388.1
+   * - ``msl_tim_lane``
      - 1
      - 4
-     - 46344
-     - 7083.4
-     - 185376
-     - 392.6
-   * - msl_tim_nco
+     - 46150
+     - 7085.1
+     - 184600
+     - 413.8
+   * - ``msl_tim_nco``
      - 1
      - 1
-     - 1741
-     - 252.6
-     - 1741
-     - 389.9
-   * - msl_timing
+     - 1715
+     - 250.5
+     - 1715
+     - 367.9
+   * - ``msl_timing``
      - 1
      - 1
-     - 700
-     - 135.4
-     - 700
-     - 336.2
-   * - msl_top
+     - 698
+     - 136.1
+     - 698
+     - 373.3
+   * - ``msl_top``
      - 1
      - 1
-     - 12
-     - 4.0
-     - 12
-     - 207.1
+     - 170
+     - 36.4
+     - 170
+     - 356.9
 
+Instance-weighted total: 34360381 standard cells, 4.745 mm2, macros: 191 fakeregfile_32x46, 26 fakeregfile_64x64.
 
-Instance-weighted total: 32283916 standard cells, 4.467 mm2 of standard-cell area, 0.012 mm2 of macros (79 fakeregfile_32x46, 26 fakeregfile_64x64).
+Demapper lane
+^^^^^^^^^^^^
 
-One FFT core (LOG2N=8, SHIFT_MASK=255), 2 in the build:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Twiddles
-     - Butterflies
-     - 16x16 multipliers
-     - Cells
-     - Area (um2)
-   * - Through ports
-     - 1024
-     - 8192
-     - 6039552
-     - 822848
-   * - Constant, 128 distinct
-     - 1024 (382 without a multiplier)
-     - 4708
-     - 2153116
-     - 326835
-
-
-One FFT core (LOG2N=8, SHIFT_MASK=0), 2 in the build:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Twiddles
-     - Butterflies
-     - 16x16 multipliers
-     - Cells
-     - Area (um2)
-   * - Through ports
-     - 1024
-     - 8192
-     - 5966848
-     - 816831
-   * - Constant, 128 distinct
-     - 1024 (382 without a multiplier)
-     - 4708
-     - 2092865
-     - 320297
-
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Startpoint
-     - Endpoint
-     - Slack (ps)
-   * - msl_eq_tap_bank
-     - gain[1] (D)
-     - _261562_ (rising edge-triggered flip-flop clocked by clk)
-     - -14.5
-   * - msl_freq_quartic
-     - shift_s3[2]
-     - quad_re[0]
-     - -68.6
-
-
-Modules with a path from an input straight to an output:
-
-- msl_regs_apb: 175.1 ps
-- msl_regs: 864.9 ps
-- msl_seq: 1084.3 ps
-- msl_monitor: 174.1 ps
-- msl_cpr_ctrl: 210.7 ps
-
-
-Wall time of the run: 3477 s with 2 jobs, 5522 processor seconds in 306 tool runs, largest tool run 3.06 GB.
-
-The tables come from one run of ``make synth`` with the earlier flow, of both
-builds, on a tree whose RTL is that of the commit "Record the cordic_freq layout", with
-the tap-bank change and the ring windows of the coarse frequency estimate.
-
-Failing paths
-~~~~~~~~~~~~~
-
-The run above has every unique module of both builds synthesized and timed.
-Two modules miss 2.083 ns at the slow corner, with 5 failing paths in the
-large build and 7 in the small build.
+After the run above, the masked set minimums of the demapper lane were moved
+into ``msl_demap_set_min``, which ``make synth`` boxes. The demapper unit and
+its lanes were synthesized and timed again on the present tree with ``make
+synth SYNTH_TOP=msl_demap SYNTH_BUILDS="large small"``:
 
 .. list-table::
    :header-rows: 1
 
    * - Build
      - Module
-     - Path
-     - Slack (ps)
-   * - Both
-     - ``msl_freq_quartic`` with ring windows
-     - ``shift_s3`` through the rounding constant ``1 <<< (shift_s3 - 1)``, the 34-bit rounding add, the shift and the clamp to ``quad_re``
-     - -68.6
-   * - Small
-     - ``msl_eq_tap_bank``
-     - the per-word gain copy through the 16x16 tap rescale multiply and the saturation to the tap register
-     - -14.5
-
-The equalizer and ``msl_top`` paths of earlier runs, which ended at the
-``gain`` and limit ports of the tap bank, now meet the clock (``msl_equalizer``
-50.0 ps large, ``msl_top`` 220.8 ps large and 207.1 ps small). The large tap
-bank has 11.7 ps. The clock is not relaxed for any path. The following paths
-of earlier runs are fixed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Module
-     - Earlier slack (ps)
-     - Change
-     - Slack now (ps)
-   * - Large
-     - ``msl_fft_bfly``, twiddle 0x3F6B, 0xF763, SHIFT 0
-     - -230.1
-     - Each 16x16 twiddle product is split into two 16x8 halves that are added in the second cycle.
-     - 620.6
-   * - Both
-     - ``msl_fft_bfly``, twiddle 0x3CC5, 0xEBED, SHIFT 1
-     - -144.3
-     - The same change.
-     - 567.9
-   * - Large
-     - ``msl_fft_bfly``, twiddle 0x367D, 0xDE6D, SHIFT 1
-     - -86.3
-     - The same change.
-     - 625.7
-   * - Large
-     - ``msl_fft_bfly``, twiddle 0x3F6B, 0xF763, SHIFT 1
-     - -8.6
-     - The same change.
-     - 670.2
-   * - Large
-     - ``msl_frame``
-     - -225.6
-     - The first lane with a sync-word hit is marked by a log-depth prefix OR instead of a 128-bit subtraction.
-     - 1033.5
-   * - Large
-     - ``msl_demap_llr``
-     - -1055.2
-     - Balanced compare-select trees for the group and set minimums.
-     - 356.0
-   * - Small
-     - ``msl_demap_llr``
-     - -968.0
-     - The same change.
-     - 436.1
-   * - Large
+     - Instances
+     - Cells each
+     - Worst setup slack (ps)
+   * - large
      - ``msl_demap``
-     - -1137.0
-     - The member mask enters the same minimum trees.
-     - 280.0
-   * - Small
+     - 1
+     - 42,447
+     - 237.2
+   * - large
+     - ``msl_demap_llr``
+     - 256
+     - 10,938
+     - 278.1
+   * - large
+     - ``msl_demap_set_min``
+     - 3,072
+     - 6,226
+     - 358.6
+   * - small
      - ``msl_demap``
-     - -1809.9
-     - The same change.
-     - 317.1
-   * - Large
-     - ``msl_equalizer``
-     - -1050.9
-     - None in the RTL. Every module is now buffered before timing.
-     - 248.4
-   * - Small
-     - ``msl_equalizer``
-     - -1047.9
-     - The same.
-     - 234.7
-   * - Large
-     - ``msl_eq_tap_bank``
-     - -393.1
-     - Each word of the bank registers its own copy of the format gain and of its saturation limits, and the row swap follows the multiply, so the gain broadcast, the swap select and the overflow test leave the multiply cycle. A bound assertion checks that the gain and limits are stable in the cycle before every rescale.
-     - 11.7
-   * - Small
-     - ``msl_eq_tap_bank``
-     - -14.5
-     - Every source of the tap register but the product (start value, saturated word, partner word, update, hold) and both product selects are formed beside the multiply, so the product reaches the flop through one AND-OR level (timed with ``--top msl_eq_tap_bank``, 131,409 cells small and 179,343 large, +93.9 ps large).
-     - 87.4
-   * - Both
-     - ``msl_freq_quartic`` with ring windows
-     - -68.6
-     - The rounding constants are registered with the ring shift one stage ahead of the rounding add (timed with ``--top msl_freq``).
-     - 217.7
+     - 1
+     - 18,502
+     - 288.5
+   * - small
+     - ``msl_demap_llr``
+     - 128
+     - 8,415
+     - 369.3
+   * - small
+     - ``msl_demap_set_min``
+     - 1,280
+     - 3,061
+     - 432.8
 
-The worst constant butterfly has 449.0 ps of slack in the large build and
-470.7 ps in the small build. ``msl_cdc_ted`` now receives only the roll-off
-bins that it reads (98 bins per polarization large, 74 small) and is timed
-(163.9 ps large, 141.8 ps small).
-
-The frequency unit with its ring windows was timed alone on the present tree
-(``--top msl_freq`` of the earlier flow) after the ring quartic was
-changed to register its two rounding constants with the ring shift, one stage
-ahead of the rounding add, with no change of function or latency. The ring
-quartic now has 217.7 ps of slack in both builds (5,537 cells, 715.2 um2,
-against 5,605 cells, 709.6 um2 and -68.6 ps before), the quartic without
-rings 342.9 ps and ``msl_freq`` 263.0 ps. The timing runs took 109 s (small)
-and 141 s (large) of wall time. These slacks are before placement and without
-wire parasitics.
-
-Modules without a result
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every unique module of both builds was synthesized and timed in this run. The
-carrier recovery has changed since then. Its refinement passes
-(``msl_cpr_refine``, ``msl_cpr_decide`` and ``msl_cpr_product``) have no result
-yet. The figures of ``msl_cpr``, ``msl_cpr_cov``, ``msl_cpr_est``,
-``msl_cpr_slicer`` and ``msl_cpr_window`` are from before the estimator words
-were widened for the unclamped 32QAM lift, when the estimator's CORDIC took
-28-bit inputs (31 now).
-
-Run time
-~~~~~~~~
-
-The ``make synth`` of the tables above, from an empty build folder with 2
-tool runs at a time and 5 GB each, took 3,477 s (58 min) of wall time on a
-machine at a load of 22 to 43 on 8 cores. It used 5,522 processor seconds in
-306 Yosys, OpenROAD and OpenSTA runs, and the largest run (Yosys elaborating
-the large ``msl_top``) took 3.06 GB. An earlier run of both builds, on the
-tree before the tap-bank change, took 6,414 s and 10,726 processor seconds.
-Where the difference comes from was not looked into. A run of the earlier
-flow that kept the netlists of a run of both builds (``--reuse``) took 1,112 s
-on the small build alone, because it synthesized the butterfly batches again.
+The run took 195 s. The demapper of the large build now counts 21,968,847
+cells against 18,799,567 with the minimums inside the lane, because each set
+minimum is mapped on its own, and the whole large build would come to about
+89.4 million. Every module has a result and none a negative slack.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2053,6 +1917,318 @@ zero (``HOLD_SLACK_MARGIN=20``).
 Results
 ~~~~~~~
 
+The layouts below were run on the present tree, each with ``make pnr
+PNR_BLOCKS="..."`` and two threads, on one machine with 8 cores and 24 GB
+shared with other layouts and with ``make synth``, at loads of 10 to 16. The
+flow is repeatable: ``freq_lane``, ``freq_quartic`` and ``regs_small``, whose
+RTL did not change, gave the figures of their earlier layouts to the last
+digit. Slacks are in ps after routing, and minutes are the flow's step times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Module
+     - Build
+     - Cells
+     - Area (um2)
+     - Setup, slow
+     - Hold, slow
+     - Setup, fast
+     - Hold, fast
+     - Routed nets
+     - DRC
+     - Minutes
+   * - ctrl_small
+     - ``msl_ctrl``
+     - small
+     - 26,933
+     - 3951.8
+     - 513.1
+     - 62.1
+     - 1271.5
+     - 25.9
+     - 32,538
+     - 0
+     - 101
+   * - cpr_window_large
+     - ``msl_cpr_window``
+     - large
+     - 18,455
+     - 2708.3
+     - 708.3
+     - 81.6
+     - 1428.9
+     - 27.8
+     - 19,932
+     - 0
+     - 106
+   * - refine_window_large
+     - ``msl_cpr_window`` (W_SUB 18, W_WIN 21, PHASE_CUT 1)
+     - large
+     - 14,470
+     - 2088.3
+     - 819.1
+     - 69.8
+     - 1512.8
+     - 22.8
+     - 15,866
+     - 0
+     - 84
+   * - fft_bfly_shift0
+     - ``msl_fft_bfly`` (SHIFT 0)
+     - large
+     - 8,672
+     - 1075.6
+     - 745.7
+     - 39.2
+     - 1437.2
+     - 21.9
+     - 8,545
+     - 0
+     - 62
+   * - fft_bfly_shift1
+     - ``msl_fft_bfly`` (SHIFT 1)
+     - large
+     - 8,517
+     - 1062.2
+     - 677.9
+     - 50.3
+     - 1386.8
+     - 19.4
+     - 8,486
+     - 0
+     - 58
+   * - freq_lane
+     - ``msl_freq_lane``
+     - large
+     - 12,007
+     - 1426.4
+     - 531.4
+     - 49.8
+     - 1366.0
+     - 22.7
+     - 11,731
+     - 0
+     - 83
+   * - freq_quartic
+     - ``msl_freq_quartic``
+     - large
+     - 7,447
+     - 851.4
+     - 551.1
+     - 24.6
+     - 1373.9
+     - 12.2
+     - 6,987
+     - 0
+     - 43
+   * - freq_quartic_rings
+     - ``msl_freq_quartic`` (RINGS 1)
+     - large
+     - 8,513
+     - 978.0
+     - 480.8
+     - 48.2
+     - 1335.6
+     - 23.2
+     - 8,226
+     - 0
+     - 62
+   * - rotate_symbol
+     - ``msl_rotate`` (W_IN 10, W_OUT 10, CONJ 1)
+     - large
+     - 5,252
+     - 607.7
+     - 828.6
+     - 23.7
+     - 1465.3
+     - 16.6
+     - 5,027
+     - 0
+     - 61
+   * - monitor
+     - ``msl_monitor``
+     - large
+     - 11,378
+     - 1668.9
+     - 683.5
+     - 59.2
+     - 1433.1
+     - 22.1
+     - 13,884
+     - 0
+     - 46
+   * - regs_small
+     - ``msl_regs``
+     - small
+     - 15,206
+     - 2019.6
+     - 536.7
+     - 37.0
+     - 1257.7
+     - 15.5
+     - 18,395
+     - 0
+     - 65
+   * - eq_cmul_tap
+     - ``msl_eq_cmul`` (W_A 16, W_B 10)
+     - large
+     - 5,002
+     - 576.3
+     - 698.3
+     - 25.4
+     - 1414.5
+     - 16.3
+     - 4,847
+     - 0
+     - 26
+   * - eq_cmul_error
+     - ``msl_eq_cmul`` (W_A 12, W_B 10)
+     - large
+     - 3,545
+     - 415.0
+     - 825.1
+     - 13.8
+     - 1443.3
+     - 12.4
+     - 3,478
+     - 0
+     - 26
+   * - eq_tap_pair
+     - ``msl_eq_tap_pair`` (START_FIRST 0, START_SECOND 0)
+     - large
+     - 8,424
+     - 990.4
+     - 594.0
+     - 31.5
+     - 1399.3
+     - 14.0
+     - 8,495
+     - 0
+     - 67
+   * - eq_tap_pair_first
+     - ``msl_eq_tap_pair`` (START_FIRST 1073741824, START_SECOND 0)
+     - large
+     - 8,142
+     - 969.3
+     - 613.0
+     - 17.8
+     - 1395.2
+     - 6.5
+     - 8,195
+     - 0
+     - 66
+   * - eq_tree_lane_large
+     - ``msl_eq_adder_tree`` (N 30, W_IN 26, W_OUT 32)
+     - large
+     - 4,985
+     - 1108.9
+     - 1276.4
+     - 12.9
+     - 1676.0
+     - 11.5
+     - 8,987
+     - 0
+     - 35
+   * - eq_tree_lane_small
+     - ``msl_eq_adder_tree`` (N 22, W_IN 26, W_OUT 32)
+     - large
+     - 3,588
+     - 797.3
+     - 1320.0
+     - 12.4
+     - 1693.1
+     - 11.0
+     - 6,266
+     - 0
+     - 23
+   * - demap_set_min_64
+     - ``msl_demap_set_min`` (POINTS 64, W_MET 16)
+     - large
+     - 8,076
+     - 917.6
+     - 618.5
+     - 8.9
+     - 1393.7
+     - 8.2
+     - 9,936
+     - 0
+     - 43
+   * - demap_set_min_32
+     - ``msl_demap_set_min`` (POINTS 32, W_MET 16)
+     - large
+     - 3,843
+     - 449.6
+     - 530.3
+     - 37.4
+     - 1344.2
+     - 23.9
+     - 4,772
+     - 0
+     - 24
+   * - eq_grad_shell
+     - ``msl_eq_grad``
+     - p32
+     - 997
+     - 186.9
+     - 791.5
+     - 7.8
+     - 1451.1
+     - 3.6
+     - 2,146
+     - 0
+     - 17
+   * - demap_llr_shell_small
+     - ``msl_demap_llr``
+     - small
+     - 8,327
+     - 1312.1
+     - 561.6
+     - 7.8
+     - 1355.6
+     - 3.6
+     - 9,649
+     - 0
+     - 46
+
+A plain ``make pnr`` over the whole list was not run, and it fails today.
+These lines have no passing layout of the present tree:
+
+- ``ctrl_large``: the first attempt, at 50% utilization, was stopped by the
+  out-of-memory killer in its first detailed routing pass at 6.1 GB while
+  other layouts shared the machine. The attempt at 30%, where ``ctrl_small``
+  passes, was stopped after 20 minutes to leave the machine to ``make synth``.
+- ``regs_large``: stopped by the out-of-memory killer in the third detailed
+  routing pass (511 violations left) while other layouts shared the machine.
+  Its layout of commit 8cb052b passed (753.5 ps setup, 22.8 ps hold at worst),
+  and neither ``msl_regs`` nor the include files have changed since.
+- ``cpr_est_shell``: clock tree repair stops at the hold buffer ceiling (100%
+  of the cells), after 10,710 buffers for 768 endpoints, because the lane
+  outputs that enter the shell feed flops straight and the SDC takes them 20
+  ps after an ideal clock edge. The shell was not changed to get past it.
+- ``eq_lane_shell``: stopped by the out-of-memory killer in its first detailed
+  routing pass at 7.8 GB while other layouts shared the machine. It has 838
+  cells on a die sized for 2,776 pins.
+- ``top_shell``, ``ingest_shell`` and ``timing_shell``: laid out only with the
+  earlier shells, which had a port per lane pin (below), and not run again.
+- ``eq_tap_pair_second``, ``frame_shell``, ``cpr_refine_shell``,
+  ``cdc_ted_shell``, ``cdc_shell``, ``equalizer_shell``, ``demap_shell``,
+  ``ing_lane_shell``, ``tim_lane_shell``, ``eq_tap_bank_shell`` and
+  ``demap_llr_shell_large``: not run for lack of machine time.
+- ``ing_gs_shell``, ``cpr_shell`` and ``freq_shell``: not run, because their
+  own logic is past 40,000 cells even at P = 32 (48,873, 53,448 and 55,813).
+- The 36 other leaf lines passed on earlier trees (below) and were not run
+  again. Their RTL was not compared line by line with the present tree.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+The table below holds the earlier layouts. A row is superseded where the line
+was laid out again above (``monitor``, ``regs_small``, ``fft_bfly_shift0``,
+``freq_lane``, ``freq_quartic``), and the other rows were not run again on the
+present tree.
+
 Measured with ``make pnr PNR_BLOCKS="..."`` and tabulated by
 ``syn/pnr/report.py``. Slacks are in ps after routing. Cells are counted after
 the flow's own synthesis, which gives more than ``make synth`` (5,322 against
@@ -2628,16 +2804,9 @@ net with no DRC violation but ended with -3.9 ps of hold slack at the slow
 corner, on the reset removal check of a counter flop. It passes with the hold
 margin given above.
 
-These are 42 of the 50 lines of ``syn/pnr/blocks.list`` that are not shells.
-``demap_llr_small`` was stopped by the out-of-memory killer in detailed routing at 7.6 GB, and
-``ctrl_large`` and ``fft_bfly_shift1`` were still running when an earlier
-series of layouts ended. ``refine_window_large`` was stopped in this series
-to free the machine for the CI run. The other lines were not run for lack of machine time, so these
-8 have no passing layout yet:
-
-``fft_bfly_shift1``, ``eq_tree_lane_large``, ``eq_tree_lane_small``,
-``cpr_window_large``, ``refine_window_large``, ``ctrl_large``, ``ctrl_small``
-and ``demap_llr_small``.
+These 42 rows were the passing layouts before the present series. The
+lines that had none then are in the table of the present tree above or in its
+list of misses.
 
 ``cordic_cpr`` is laid out at the 31-bit width of the window sums that the
 carrier recovery now feeds its CORDIC. An earlier layout of its 28-bit
@@ -2645,16 +2814,18 @@ inputs passed with 5,322 cells, 698.7 um2, setup slacks of 1082.6 ps (slow)
 and 1626.1 ps (fast), hold slacks of 19.3 ps and 16.4 ps, 5,127 routed nets
 and no DRC violation in 75 minutes.
 
-The equalizer products and tap bank, and the units that hold lanes apart
-from the shells below, are not laid out. The adder tree of ``msl_cdc_ted`` is
-in its shell, which has not been run. The tied butterflies carry the twiddles
-that missed before the product split, not the present worst one.
+The tied butterflies carry the twiddles that missed before the product split,
+not the present worst one.
 
-Shell results
-~~~~~~~~~~~~~
+Earlier shell layouts
+~~~~~~~~~~~~~~~~~~~~~
 
-The shells were laid out one at a time with two threads on a clone of the
-commit that adds them, with one build folder:
+The first shells gave every lane pin bit a port of its own, also where one net
+fed many lanes. The two layouts below are of those netlists, laid out one at a
+time with two threads on a clone of the commit that added the shells. They
+were not run again after the change to one port per net, which changes the
+pins of both (3,798 to 3,790 ports of ``top_shell``, 4,688 to 4,664 of
+``ingest_shell``).
 
 ```
 make pnr PNR_BLOCKS="top_shell" PNR_JOBS=1 PNR_CORES=2 BUILD_DIR=build/shell_pnr
@@ -2711,8 +2882,6 @@ clock net at those ports, CTS skipped the net, and the routed layout missed
 hold at the fast corner by 2.8 ps, from ``rst_n`` to a flop on the unbuffered
 clock. Since then the clock pins are dropped, as described above.
 
-``timing_shell`` routed every net, but its report step was stopped by the
-out-of-memory killer at 7.9 GB while other layouts shared the machine, so it has
-no signoff figures. The other 15 shell lines were not run for lack of machine
-time. The shells of ``msl_frame``, ``msl_cdc``, ``msl_freq``, ``msl_demap`` and
-``msl_equalizer`` need dies of about 0.8 to 3 mm on a side for their pins.
+``timing_shell`` routed every net of that netlist, but its report step was
+stopped by the out-of-memory killer at 7.9 GB while other layouts shared the
+machine, so it has no signoff figures.

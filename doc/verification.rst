@@ -6214,24 +6214,21 @@ Synthesis, layout and gate level
 
 The figures of this section are given in full in ``doc/implementation.rst``.
 
-The synthesis figures of both builds come from the earlier flow, which
-modelled each lane by hand, did not time the APB path from ``msl_regs``
-through ``msl_seq`` back into ``msl_regs``, and moved the slack of a
-butterfly by up to about 130 ps with its batch. The present flow with
-extracted lane models was run only on single units. The fixes of
-``msl_freq_quartic`` and of the small ``msl_eq_tap_bank`` were timed module by
-module (+217.7 ps and +87.4 ps) and not in a whole ``make synth``, and the
-equalizer's rescale at ``TAG_PRE`` was not timed again. A whole run takes
-about an hour of a loaded machine.
+``make synth`` was run on both builds with the present flow, on the tree
+before the demapper set minimums became a module of their own. Every unique
+module was synthesized and timed and none has a negative slack (81.9 ps at
+worst, in ``msl_freq_quartic``). The demapper was synthesized and timed again
+on the present tree (237.2 ps at worst).
 
-``make pnr`` passes 42 of the 50 lines of ``syn/pnr/blocks.list``. These 8
-have no passing layout: ``fft_bfly_shift1``, ``eq_tree_lane_large``,
-``eq_tree_lane_small``, ``cpr_window_large``, ``refine_window_large``,
-``ctrl_large``, ``ctrl_small`` and ``demap_llr_small``. They were not run to the end for lack of machine
-time, and ``demap_llr_small`` was stopped by the out-of-memory killer in
-detailed routing at 7.6 GB. The ``monitor`` and ``regs_small`` layouts are of
-the RTL before the pilot sums. The units that hold lanes are not laid out,
-because the config does not yet place lanes as hard blocks.
+``make pnr`` fails. Of its 78 lines, 21 were laid out on the present tree and
+pass, 36 leaf lines pass from earlier trees and were not run again, and 21
+have no passing layout of the present tree: two that the out-of-memory killer
+stopped while layouts shared the machine (``ctrl_large``, ``regs_large``), two
+shells that stopped (``eq_lane_shell`` out of memory, ``cpr_est_shell`` at the
+hold buffer ceiling), three shells laid out only in their earlier form, eleven
+lines not run for lack of machine time, and the three shells past 40,000 cells
+(``ing_gs_shell``, ``cpr_shell``, ``freq_shell``). Its check that the lines
+cover every module of ``make synth`` passes.
 
 Every unit's netlist at P = 32 has been taken through reset from X with every
 control output known, seven of them in parts (``doc/implementation.rst``,

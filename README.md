@@ -94,7 +94,7 @@ make lint elab formal test mutants
 | `make penalty` | The penalty of the whole receiver model against AWGN theory at BER 1e-3 and 1e-2, every format of each build, with one stage at a time made ideal |
 | `make acquisition` | Cold start and relock of the chained model at -2.5, 0 and +2.5 GHz, both builds, with the spread over channel draws (`DRAWS`, 8 by default) and the interpolator against an ideal fractional delay |
 | `make synth` | Yosys synthesis of every unique module onto ASAP7 and timing at 480 MHz, each parent with the extracted timing models of its lanes (one unit with `SYNTH_TOP` and `SYNTH_BUILDS`) |
-| `make pnr` | The OpenROAD flow on ASAP7 for the modules of `syn/pnr/blocks.list`, one at a time, with setup and hold at the slow and fast corners (outside CI, needs `FLOW_HOME`) |
+| `make pnr` | The OpenROAD flow on ASAP7 for every line of `syn/pnr/blocks.list`, several at a time, with setup and hold at the slow and fast corners, and a check that the lines cover every module of `make synth`, which must run first (outside CI, needs `FLOW_HOME`) |
 | `make coverage` | What `make test` does, or the same for the tests named in `TEST` |
 | `make gate` | Flat ASAP7 netlists of the `GATE_UNITS` at P = 32 (`ctrl frame` by default), each taken through reset from X in Icarus, and `top_e2e_p32` in Verilator with the `GATE_TOP` netlists (`ctrl` by default) in place of their RTL |
 
@@ -153,15 +153,23 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 
 `make synth` maps every unique module of both builds onto the ASAP7 RVT
 cells and times it at 480 MHz at the slow corner, lanes first, each parent
-with the extracted timing models of its lanes. `make pnr` lays out single
-modules at both corners, and `make gate` runs unit netlists. The method and
-every figure are in `doc/implementation.rst`.
+with the extracted timing models of its lanes. `make pnr` then lays out the
+design unit by unit, from one config and SDC, because every unit is past the
+40,000 cells that one layout can take. Each repeated module (a lane of its
+unit, such as an FFT butterfly, a complex tap product or a demapper set
+minimum) is laid out whole, with parameter sets and builds as the design uses
+them. The own logic of each module that holds lanes is laid out as a shell,
+the module with its lane instances cut out and their pins made ports, at the
+reduced size P = 32 where it grows with P. The control unit is laid out
+whole. `make pnr` checks that these lines cover every module of `make synth`
+in both builds. `make gate` runs unit netlists. The method and every figure
+are in `doc/implementation.rst`.
 
 | Make target | Result | Met |
 |---|---|---|
-| `make synth`, earlier flow with hand-written lane models | 82.4 million cells large and 32.3 million small, every module with a result, in 3,477 s; it found `msl_freq_quartic` at -68.6 ps (both builds) and the small `msl_eq_tap_bank` at -14.5 ps, both since fixed and timed alone at +217.7 ps and +87.4 ps | yes, the two fixed modules timed alone |
-| `make synth SYNTH_TOP=... SYNTH_BUILDS=...`, present flow with extracted lane models, single units | small `msl_ctrl` at 87.2 ps on the APB path from `msl_regs` through `msl_seq` back into `msl_regs`; `msl_frame` (1,083.3 ps) and `msl_cdc` (162.1 ps, 4.89 million cells) at P = 32; `msl_freq` at 128.2 ps large, 203.1 ps small and 29.6 ps at P = 32; `msl_equalizer` with its lanes at 150.9, 96.8 and 150.9 ps; the ingest, timing, demapper and carrier recovery units small and large, at 174.8 ps or more | yes |
-| `make pnr` | 42 of the 50 lines of `syn/pnr/blocks.list`, all passing at both corners with every net routed and no DRC violation; `regs_large` and `regs_small` laid out again on the present RTL (753.5 and 536.7 ps setup, 22.8 and 15.5 ps hold at worst) | partly |
+| `make synth` | 86.2 million cells large and 34.4 million small, every unique module of both builds synthesized and timed, worst slack 81.9 ps (`msl_freq_quartic`), on the tree before the demapper set minimums became a module; restarted once with `SYNTH_JOBS=6 SYNTH_FLAGS=--reuse` after its netlists were written, 2,232 s for the second part | yes |
+| `make synth SYNTH_TOP=msl_demap SYNTH_BUILDS="large small"` | the demapper of the present tree, with its set minimums as a module: 21.97 million cells large and 5.01 million small, worst slack 237.2 ps (large `msl_demap`) | yes |
+| `make pnr` | 21 lines laid out on the present tree pass at both corners with every net routed and no DRC violation, among them the small control unit whole, the equalizer products, tap word pairs and lane trees, the demapper set minimums, the large carrier and refinement windows and the shells of the equalizer gradient and the small demapper lane; 36 leaf lines pass from earlier trees; 21 lines have no passing layout of the present tree (known issues); the lines cover every module of `make synth` | no |
 | `make gate` | every unit's netlist at P = 32 leaves reset from X with every control output known, seven units in parts, the control, ingest, timing, equalizer, frequency and frame units on the present RTL; `top_e2e_p32` passes with the control, frame, frequency and ingest netlists in place, built with `--gigabytes 12` | partly |
 
 ## Known issues
@@ -192,20 +200,18 @@ or `make regress` and fail neither. Each is measured in
 - When a drift of 1e12 Hz/s starts, the small build's frequency lag peaks near 500 units against 256 for about 36 updates, because the second-order loop needs that long to learn the drift (`freq_drift_small`).
 - A saturation burst across two pull-in windows moves the frequency word by up to 32,768 units and `top_acquire_burst_p32` and `top_acquire_burst_small` lose lock, because the flag is set by any clipped code, so a skip of flagged windows stalls acquisition at the test channel's ADC loading.
 - At the testbench's default ADC gain of 64 about 85% of P = 32 blocks carry the saturation flag, so most pull-in windows of every top-level test are clipped.
-- The last complete `make regress` (1 h 48 min, 22,537 processor seconds, every failure listed) ran before the equalizer's centre taps were registered ahead of the pin determinant, so the whole regression has not run on that change; the 24 equalizer tests in every build, the CI tier and 21 top-level tests of the tap phase, loops, 64QAM and end-to-end cases pass on it (`make regress`, `make sim`, `make test`).
+- The last complete `make regress` (1 h 48 min, 22,537 processor seconds, every failure listed) ran before the equalizer's centre taps were registered ahead of the pin determinant and before the equalizer products, tap words and demapper set minimums became modules of their own, so the whole regression has not run on those changes, because the machine time went to the layouts. The 24 equalizer tests and the 4 demapper tests pass on them, and so does `top_e2e_p32` (`make sim`).
 - Under a Y-only carrier ramp of 2.44e-5 turn per symbol the tap rows drift apart by 0.008 to 0.025 rad per interval, within 0.1, because the phase pin holds only the sum of the row phases (`top_taps_yramp_edge_*`).
 - A timing phase that dithers across a step leaves up to 1/128 sample of error, about 0.03 dB for 16QAM and 0.1 dB for 64QAM by estimate, because only 6 bits of it reach the interpolator.
 - The two-core wall time of `.ci/run` was not measured on the present tree, because the machine time went to the level and step-size runs (8 cores running nothing else: 31 min 51 s, 8,604 processor seconds, 78% of the budget).
-- The quartic and tap-bank fixes were timed only module by module, and the equalizer rescale at `TAG_PRE` not again, because a whole `make synth` takes about an hour of a loaded machine.
-- The whole-build `make synth` figures come from the earlier flow with hand-written lane models, because the present flow was run only on single units, a whole run taking about an hour of a loaded machine.
-- `make pnr` has no passing layout for 8 of its 50 lines (`fft_bfly_shift1`, both lane adder trees, the large `cpr_window` and refinement window, both `ctrl` and `demap_llr_small`), because machine time ran out and `demap_llr_small` ran out of memory in detailed routing.
-- The `monitor` layout is of the RTL before the pilot sums, which added four sums to `msl_monitor`, because no layout of it was run after that change (`make pnr`).
-- The units that hold lanes are not laid out, because the config does not yet place lanes as hard blocks (`make pnr`).
+- `make pnr` fails today, because 21 of its 78 lines have no passing layout of the present tree, and a plain run over the whole list was not made. `ctrl_large` and `regs_large` were stopped by the out-of-memory killer in detailed routing while other layouts shared the machine (the small twins pass, and `regs_large` passed on commit 8cb052b with the same RTL), `eq_lane_shell` likewise at 7.8 GB, and `cpr_est_shell` stops at the hold buffer ceiling in clock tree repair (10,710 buffers for 768 endpoints). `top_shell`, `ingest_shell` and `timing_shell` were laid out only with the earlier shells that had a port per lane pin, and 11 lines were not run for lack of machine time (`doc/implementation.rst`, "Layout", "Results").
+- The shells of `msl_ing_gs`, `msl_cpr` and `msl_freq` are past 40,000 cells even at P = 32 (48,873, 53,448 and 55,813), so these units need a further split at a module boundary before their own logic can be laid out (`make pnr`).
+- The 36 leaf lines that were not run on the present tree pass from earlier trees, whose RTL was not compared line by line with the present one, and the tied butterflies carry the twiddles that missed before the product split, not the present worst one (`make pnr`).
+- A shell ends each net that feeds lanes at one pin and places its pins itself, so the wires from a unit's own logic to its lanes, and the fan-out of the nets that feed many lanes, are not covered by any layout (`make pnr`).
+- The coverage check of `make pnr` takes two modules of the same type and parameters as one where `make synth` maps them to the same cells and area, and it reads only literal integer defaults of the parameters from the RTL (`make pnr`).
 - Seven units were taken through reset in parts, the unit netlist with the RTL of its lanes and each lane netlist alone, because Icarus needs about 11 KB per cell and their netlists hold 742,457 to 8.9 million cells (`make gate`).
 - Lane netlists are checked for known outputs only from 32 cycles after reset release, because their outputs are datapath values that no reset clears (`make gate`).
 - Gate-level `top_e2e_p32` has not run with the demapper netlist, whose Verilator build passed 7 GB in its first pass (cause not found), nor with the timing netlist, one line of which exceeds Verilator's 40,000 preprocessor tokens (`make gate`).
-- `make synth SYNTH_TOP=msl_cpr` needs `SYNTH_FLAGS="--gigabytes 14"`, because Yosys takes 5.2 GB for the small carrier recovery unit and 10.2 GB for the large one, and the large run used 1,254 of its 1,500 processor seconds in Yosys (`make synth`).
-- The dispersion unit has been timed with the present synthesis flow at P = 32 only, because its small and large runs did not fit the machine time (`make synth`).
 - The gate-level `top_e2e_p32` build with the control, frame, frequency and ingest netlists needs `GATE_FLAGS="--gigabytes 12"`, because the frequency netlist grew from 606,820 to 946,077 cells with the coarse stages and the build passed 8 GB (`make gate`).
 - The commit-chain proof covers the setting registers of each unit and not how its lanes use them, because the lanes are black boxes in the proof, so only simulation checks them (`make formal`).
 - `msl_phase_slip_chk` skips the slip count of blocks whose turn cannot be read, because it reads the turn back from the symbols, and it is bound to `msl_top` only.
