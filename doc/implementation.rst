@@ -1917,9 +1917,14 @@ zero (``HOLD_SLACK_MARGIN=20``).
 Results
 ~~~~~~~
 
-The layouts below were run on the present tree, each with ``make pnr
-PNR_BLOCKS="..."`` and two threads, on one machine with 8 cores and 24 GB
-shared with other layouts and with ``make synth``, at loads of 10 to 16. The
+The layouts below were run with ``make pnr PNR_BLOCKS="..."``, with two
+threads (four for ``ctrl_small``), on clones of the trees of this series, on
+one machine with 8 cores and 24 GB shared with other layouts and with ``make
+synth``, at loads of 10 to 16. The RTL of each module and the settings of each
+line are those of the present tree, with two exceptions that do not change the
+layout. ``eq_grad_shell`` and ``demap_llr_shell_small`` ran before their lines
+raised the hold buffer limit, which their repair did not reach, and the tap
+word pairs ran before their lines wrote out the default start values. The
 flow is repeatable: ``freq_lane``, ``freq_quartic`` and ``regs_small``, whose
 RTL did not change, gave the figures of their earlier layouts to the last
 digit. Slacks are in ps after routing, and minutes are the flow's step times.
