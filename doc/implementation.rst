@@ -1435,18 +1435,19 @@ P = 32. No other multiplier has less than 50 ps. The closest paths that the
 survey found are the rescale product of ``msl_eq_tap_bank`` (96.8 ps small,
 no logic in front of it), the format fan-out through a chain of buffers into
 ``msl_cpr_decide`` in the large carrier recovery (174.8 ps), and the rounding
-after the products of ``msl_freq_quartic`` (81.9 ps). The dispersion unit has
-been timed with the present flow at P = 32 only.
+after the products of ``msl_freq_quartic`` (81.9 ps).
 
-Yosys needs 5.2 GB for the small carrier recovery unit and 10.2 GB for the
-large one, above the 5 GB that ``syn/synth.py`` gives each tool run by
-default, so ``make synth SYNTH_TOP=msl_cpr`` needs ``SYNTH_FLAGS="--gigabytes
-14"``. The large run used 1,254 of its 1,500 processor seconds in Yosys. Its
-figures come from a copy of the tree with the memory limit raised and with
-the port check that ``syn/sta.tcl`` now has, because the worst path of
-``msl_cpr_ctrl`` starts at an input port. The small figures come from the
-present tree with ``SYNTH_FLAGS="--gigabytes 9"``, where the largest run
-took 5.42 GB.
+On the tree before the refinement passes, their decisions and their
+products became black boxes, Yosys needed 5.2 GB for the small carrier
+recovery unit and 10.2 GB for the large one, above the 5 GB that
+``syn/synth.py`` gives each tool run by default, so ``make synth
+SYNTH_TOP=msl_cpr`` needed ``SYNTH_FLAGS="--gigabytes 14"``. The large run
+used 1,254 of its 1,500 processor seconds in Yosys. Its figures come from a
+copy of that tree with the memory limit raised and with the port check that
+``syn/sta.tcl`` now has, because the worst path of ``msl_cpr_ctrl`` starts
+at an input port. The small figures come from that tree with
+``SYNTH_FLAGS="--gigabytes 9"``, where the largest run took 5.42 GB. With
+those modules as black boxes the command now needs no memory flag.
 
 On the RTL of commit 3ef6029, ``make gate GATE_UNITS=ctrl GATE_TOP="ctrl
 frame freq ingest" GATE_JOBS=1 GATE_FLAGS="--lanes --reuse --gigabytes 8"``

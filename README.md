@@ -154,7 +154,7 @@ they come from and the figures not shown here are in `doc/verification.rst`.
 `make synth` maps every unique module of both builds onto the ASAP7 RVT
 cells and times it at 480 MHz at the slow corner, lanes first, each parent
 with the extracted timing models of its lanes. `make pnr` then lays out the
-design unit by unit, from one config and SDC, because every unit is past the
+design unit by unit, from one config and SDC, because the design is past the
 40,000 cells that one layout can take. Each repeated module (a lane of its
 unit, such as an FFT butterfly, a complex tap product or a demapper set
 minimum) is laid out whole, with parameter sets and builds as the design uses
@@ -170,7 +170,7 @@ are in `doc/implementation.rst`.
 | `make synth` | 86.2 million cells large and 34.4 million small, every unique module of both builds synthesized and timed, worst slack 81.9 ps (`msl_freq_quartic`), on the tree before the demapper set minimums became a module; restarted once with `SYNTH_JOBS=6 SYNTH_FLAGS=--reuse` after its netlists were written, 2,232 s for the second part | yes |
 | `make synth SYNTH_TOP=msl_demap SYNTH_BUILDS="large small"` | the demapper of the present tree, with its set minimums as a module: 21.97 million cells large and 5.01 million small, worst slack 237.2 ps (large `msl_demap`) | yes |
 | `make pnr` | 21 lines laid out on the present tree pass at both corners with every net routed and no DRC violation, among them the small control unit whole, the equalizer products, tap word pairs and lane trees, the demapper set minimums, the large carrier and refinement windows and the shells of the equalizer gradient and the small demapper lane; 36 leaf lines pass from earlier trees; 21 lines have no passing layout of the present tree (known issues); the lines cover every module of `make synth` | no |
-| `make gate` | every unit's netlist at P = 32 leaves reset from X with every control output known, seven units in parts, the control, ingest, timing, equalizer, frequency and frame units on the present RTL; `top_e2e_p32` passes with the control, frame, frequency and ingest netlists in place, built with `--gigabytes 12` | partly |
+| `make gate` | every unit's netlist at P = 32 leaves reset from X with every control output known, seven units in parts, the control, ingest, timing, frequency and frame units on the present RTL and the equalizer on the RTL before its products and tap words became modules; `top_e2e_p32` passes with the control, frame, frequency and ingest netlists in place, built with `--gigabytes 12` | partly |
 
 ## Known issues
 
